@@ -1,0 +1,68 @@
+# Trujillo-BISR build and test targets.
+
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+export TMPDIR ?= /tmp
+
+# BUILDS
+# min: TAP, fuse and diagnosis left out; full: every option on
+BUILDS        := min full
+PARAMS_min    := -GHAS_TAP=0 -GHAS_FUSE=0 -GHAS_DIAG=0
+PARAMS_full   := -GHAS_TAP=1 -GHAS_FUSE=1 -GHAS_DIAG=1
+SLANGP_min    := -G HAS_TAP=0 -G HAS_FUSE=0 -G HAS_DIAG=0
+SLANGP_full   := -G HAS_TAP=1 -G HAS_FUSE=1 -G HAS_DIAG=1
+RTL_F_min     := rtl/tj_min.f
+RTL_F_full    := rtl/tj_full.f
+
+# collar geometries linted on their own: ADDR_BITS WIDTH LATENCY SPARE_ROWS SPARE_COLS
+COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1
+
+.PHONY: all lint elab test ci clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) lint-collar elab-collar
+
+all: lint elab test
+
+lint: lint-min lint-collar
+elab: elab-min elab-collar
+
+# LINT
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(VERILATOR) --lint-only -Wall --top-module tj_top $(PARAMS_$*) -f $(RTL_F_$*) -f rtl/tj_chk.f
+	$(SLANG) --top tj_top $(SLANGP_$*) -f $(RTL_F_$*) -f rtl/tj_chk.f -Weverything -Wno-unused-but-set-variable
+
+lint-collar:
+	@set -e; for geom in $(COLLAR_GEOMS); do \
+	  set -- $$(echo $$geom | tr , ' '); \
+	  echo "collar ADDR_BITS=$$1 WIDTH=$$2 LATENCY=$$3 SPARE_ROWS=$$4 SPARE_COLS=$$5"; \
+	  $(VERILATOR) --lint-only -Wall --top-module tj_collar -GADDR_BITS=$$1 -GWIDTH=$$2 -GLATENCY=$$3 \
+	    -GSPARE_ROWS=$$4 -GSPARE_COLS=$$5 -f rtl/tj_collar.f; \
+	  $(SLANG) --top tj_collar -G ADDR_BITS=$$1 -G WIDTH=$$2 -G LATENCY=$$3 -G SPARE_ROWS=$$4 \
+	    -G SPARE_COLS=$$5 -f rtl/tj_collar.f -Weverything -Wno-unused-but-set-variable; \
+	done
+
+# ELABORATION
+# fail on any latch, combinational loop, undriven or multiply driven net
+elab_checks = hierarchy -check -top $(1); proc; flatten; opt_clean; check -assert; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top tj_top $(SLANGP_$*) -f $(RTL_F_$*); $(call elab_checks,tj_top)"
+
+elab-collar:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/collar.log -p "read_slang --top tj_collar -G ADDR_BITS=12 -G WIDTH=72 \
+	  -G LATENCY=2 -G SPARE_ROWS=4 -G SPARE_COLS=2 -f rtl/tj_collar.f; $(call elab_checks,tj_collar)"
+
+# SIMULATION
+test:
+	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests
+
+# every CI check, counted; ends with the pass/fail line
+ci:
+	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --lint --elab --tests
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Compile and run the testbenches, run lint and elaboration, and count the results."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+CASES = ROOT / "dv" / "tests" / "cases"
+KNOWN = CASES / "known_failures.list"
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+]
+TEST_TIMEOUT = 900
+BUILD_TIMEOUT = 1800
+
+
+def read_list(path):
+    entries = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            entries.append(line.split())
+    return entries
+
+
+def run(cmd, log, timeout, cwd=ROOT):
+    start = time.time()
+    with open(log, "w") as out:
+        try:
+            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nTIMEOUT after {timeout} s\n")
+            code = -1
+    return code, time.time() - start
+
+
+def benches():
+    """Yield (name, file list, top module, extra args, test list)."""
+    for unit in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
+        name = unit.parent.name
+        tests_file = unit.parent / "tests.list"
+        tests = read_list(tests_file) if tests_file.exists() else [[name]]
+        yield f"unit_{name}", unit, f"tb_{name}", [], tests
+    tb_files = ROOT / "dv" / "tb" / "files.f"
+    for config in sorted((ROOT / "dv" / "tb" / "configs").glob("*.args")):
+        name = config.stem
+        tests_file = CASES / f"{name}.list"
+        if not tb_files.exists() or not tests_file.exists():
+            continue
+        extra = config.read_text().split()
+        yield f"top_{name}", tb_files, "tb_top", extra, read_list(tests_file)
+
+
+def compile_bench(build, name, files, top, extra, threads):
+    mdir = build / name
+    mdir.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(threads), "--build-jobs", str(threads),
+           "-Mdir", str(mdir), "-o", "sim", "--top-module", top, "-f", str(files.relative_to(ROOT)), *extra]
+    code, secs = run(cmd, mdir / "compile.log", BUILD_TIMEOUT)
+    return name, code == 0 and (mdir / "sim").exists(), secs
+
+
+def run_test(build, bench, test):
+    name, *plusargs = test
+    seed = "1"
+    for arg in plusargs:
+        if arg.startswith("+seed="):
+            seed = arg.split("=", 1)[1]
+    log = build / bench / f"{name}.log"
+    cmd = [str(build / bench / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+    code, secs = run(cmd, log, TEST_TIMEOUT)
+    text = log.read_text(errors="replace")
+    passed = code == 0 and re.search(r"^TEST PASSED", text, re.M) and not re.search(
+        r"^TEST FAILED|%Error|Assertion failed", text, re.M)
+    return f"{bench}/{name}", bool(passed), secs, log
+
+
+def make_check(target, build):
+    log = build / f"{target}.log"
+    code, secs = run(["make", "--no-print-directory", f"BUILD={build}", target], log, BUILD_TIMEOUT)
+    return target, code == 0, secs, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--lint", action="store_true")
+    parser.add_argument("--elab", action="store_true")
+    parser.add_argument("--tests", action="store_true")
+    parser.add_argument("--filter", default="")
+    args = parser.parse_args()
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    known = {entry[0]: " ".join(entry[1:]) for entry in read_list(KNOWN)} if KNOWN.exists() else {}
+    results = []
+
+    # LINT AND ELABORATION
+    checks = []
+    if args.lint:
+        checks += ["lint-min", "lint-full", "lint-collar"]
+    if args.elab:
+        checks += ["elab-min", "elab-full", "elab-collar"]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for target, ok, secs, log in pool.map(lambda t: make_check(t, build), checks):
+            results.append((target, ok, secs, log))
+
+    # SIMULATION
+    if args.tests:
+        selected = [b for b in benches() if re.search(args.filter, b[0])]
+        threads = max(1, args.jobs // max(1, min(len(selected), args.jobs)))
+        built = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:
+            jobs = [pool.submit(compile_bench, build, name, files, top, extra, threads)
+                    for name, files, top, extra, _ in selected]
+            for job in jobs:
+                name, ok, secs = job.result()
+                built[name] = ok
+                print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+        runs = []
+        for name, _, _, _, tests in selected:
+            if not built[name]:
+                results += [(f"{name}/{t[0]}", False, 0.0, build / name / "compile.log") for t in tests]
+                continue
+            runs += [(name, t) for t in tests]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            for result in pool.map(lambda r: run_test(build, *r), runs):
+                results.append(result)
+
+    # SUMMARY
+    passed = failed = unexpected = 0
+    for name, ok, secs, log in results:
+        if ok:
+            passed += 1
+            state = "PASS"
+            if name in known:
+                unexpected += 1
+                state = "PASS (listed as a known failure: remove it from the list)"
+        else:
+            failed += 1
+            state = f"FAIL (known: {known[name]})" if name in known else "FAIL"
+            if name not in known:
+                unexpected += 1
+        print(f"{state:6} {name} ({secs:.0f} s) {os.path.relpath(log, ROOT) if not ok else ''}".rstrip())
+    if unexpected:
+        print(f"{unexpected} result(s) differ from the known-failure list")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,26 @@
+// Register access to one cluster's repair chain.
+interface tj_chain_if;
+  import tj_pkg::*;
+
+  typedef enum logic [2:0] {
+    CHAIN_OPEN_ALL = 3'd0,  // capture whole active state, shift the marker in
+    CHAIN_OPEN_NEW = 3'd1,  // capture new spares only, shift the marker in
+    CHAIN_OPEN     = 3'd2,  // no capture, shift the marker in
+    CHAIN_SHIFT    = 3'd3,  // shift up to 32 data bits
+    CHAIN_UPDATE   = 3'd4,  // check the marker, then update every collar
+    CHAIN_CLOSE    = 3'd5   // abandon without update
+  } chain_cmd_e;
+
+  logic                  req;  // one cycle, only while not busy
+  chain_cmd_e            cmd;
+  logic [APB_DATA_W-1:0] wdata;
+  logic                  busy;
+  logic                  ack;  // one cycle when the command has finished
+  logic [APB_DATA_W-1:0] rdata;  // the 32 chain bits that left the chain, oldest in bit 0
+  logic                  open;
+  logic                  error;  // marker not found at the computed length
+  logic [CHAIN_LEN_W-1:0] length;  // computed chain length in bits
+
+  modport regs(output req, output cmd, output wdata, input busy, input ack, input rdata, input open, input error, input length);
+  modport rchain(input req, input cmd, input wdata, output busy, output ack, output rdata, output open, output error, output length);
+endinterface

@@ -1,0 +1,1 @@
+-f rtl/tj_min.f
