@@ -98,6 +98,7 @@ def main():
     parser.add_argument("--elab", action="store_true")
     parser.add_argument("--tests", action="store_true")
     parser.add_argument("--filter", default="")
+    parser.add_argument("--only", default="", help="one test, as bench/test")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -117,6 +118,9 @@ def main():
     # SIMULATION
     if args.tests:
         selected = [b for b in benches() if re.search(args.filter, b[0])]
+        if args.only:
+            bench, test = args.only.split("/", 1)
+            selected = [(*b[:4], [t for t in b[4] if t[0] == test]) for b in selected if b[0] == bench]
         threads = max(1, args.jobs // max(1, min(len(selected), args.jobs)))
         built = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:

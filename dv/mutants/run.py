@@ -1,0 +1,75 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the source and run the test that should catch it."""
+
+import argparse
+import concurrent.futures
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+
+
+def apply(row, work):
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ("rtl", "dv", "Makefile"):
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, work / item)
+    path = work / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_row(row, build, jobs):
+    work = build / row["id"]
+    if not apply(row, work):
+        return row, "line gone"
+    proc = subprocess.run([sys.executable, "dv/run.py", "--build", "build", "--jobs", str(jobs), "--tests",
+                           "--only", row["test"]], cwd=work, capture_output=True, text=True)
+    (work / "run.log").write_text(proc.stdout + proc.stderr)
+    bench = row["test"].split("/", 1)[0]
+    if "compile " + bench + ": FAILED" in proc.stdout:
+        return row, "does not build"
+    killed = any(line.startswith("FAIL") for line in proc.stdout.splitlines())
+    return row, "killed" if killed else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--waived", default="", help="comma-separated ids waived with a reason in the table doc")
+    args = parser.parse_args()
+    build = (ROOT / args.build).resolve()
+    rows = []
+    header, *body = TABLE.read_text().splitlines()
+    names = header.split("\t")
+    rows = [dict(zip(names, line.split("\t"))) for line in body if line.strip()]
+    waived = set(filter(None, args.waived.split(",")))
+    workers = max(1, (subprocess.os.cpu_count() or 2) // args.jobs)
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, outcome in pool.map(lambda r: run_row(r, build, args.jobs), rows):
+            ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+            passed += ok
+            failed += not ok
+            print(f"{row['id']} {row['unit']:8} {outcome:15} {row['test']}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,3 @@
+rtl/tj_pkg.sv
+dv/model/tj_solver_pkg.sv
+dv/unit/solver/tb_solver.sv
