@@ -117,7 +117,7 @@ package tj_pkg;
   } march_elem_t;
 
   function automatic logic [PAUSE_W-1:0] pause_cycles_of(march_elem_t elem);
-    return PAUSE_W'({elem.reserved[23:20], elem.ops, elem.op_count, elem.background, elem.fast_col, elem.down});
+    return {elem.reserved[23:20], elem.ops, elem.op_count, elem.background, elem.fast_col, elem.down};
   endfunction
 
   typedef struct packed {
