@@ -1,0 +1,2 @@
+rtl/tj_pkg.sv
+rtl/tj_collar.sv

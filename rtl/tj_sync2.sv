@@ -1,0 +1,29 @@
+// Two-flop synchronizer for level signals entering the clk domain.
+module tj_sync2 #(
+    parameter int               WIDTH       = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] d_i,
+    output logic [WIDTH-1:0] q_o
+);
+
+  // Bits are synchronized independently, so a bus must be a set of unrelated
+  // levels or a Gray-coded value.
+  (* async_reg = "true" *)logic [WIDTH-1:0] meta_q;
+  (* async_reg = "true" *)logic [WIDTH-1:0] sync_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      meta_q <= RESET_VALUE;
+      sync_q <= RESET_VALUE;
+    end else begin
+      meta_q <= d_i;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign q_o = sync_q;
+
+endmodule
