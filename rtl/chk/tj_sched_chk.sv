@@ -1,0 +1,107 @@
+// Assertions on the scheduler's power accounting, launches and run end.
+module tj_sched_chk
+  import tj_pkg::*;
+#(
+    parameter int N_CLUSTERS = 2,
+    parameter int N_MEMS = 4,
+    parameter int GROUP_W = WEIGHT_W + 2
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [   POWER_W-1:0]              active,
+    input logic [   POWER_W-1:0]              budget,
+    input logic [   POWER_W-1:0]              release_power,
+    input logic [   POWER_W-1:0]              launch_power,
+    input logic                               busy,
+    input logic                               done,
+    input logic                               diag,
+    input logic [N_CLUSTERS-1:0]              running,
+    input logic [N_CLUSTERS-1:0]              idle,
+    input logic [N_CLUSTERS-1:0]              cluster_done,
+    input logic [N_CLUSTERS-1:0]              launch,
+    input logic [N_CLUSTERS-1:0]              mark,
+    input logic [N_CLUSTERS-1:0][GROUP_W-1:0] group_weight,
+    input logic [N_CLUSTERS-1:0][ N_MEMS-1:0] pending,
+    input logic [    N_MEMS-1:0]              taken,
+    input logic [     LANES-1:0]              lane_valid
+);
+
+  logic [POWER_W+5:0] held_power;
+
+  always_comb begin
+    held_power = (POWER_W + 6)'(release_power);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (running[c]) begin
+        held_power = held_power + (POWER_W + 6)'(group_weight[c]);
+      end
+    end
+  end
+
+  // POWER BUDGET
+  // The immediate form is the one the formal flow reads.
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_power_budget_now : assert (active <= budget);
+    end
+  end
+
+  a_power_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) active <= budget);
+  a_power_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (POWER_W + 6)'(active) == held_power);
+  a_launch_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) launch != '0 |-> active + launch_power <= budget);
+  a_budget_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |=> $stable(budget));
+
+  // LATCHED WEIGHTS
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
+    a_weight_latched :
+    assert property (@(posedge clk) disable iff (!rst_n) running[c] && !cluster_done[c] |=> $stable(group_weight[c]));
+    a_launch_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> idle[c] && !running[c]);
+    a_launch_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> (taken & ~pending[c]) == '0 && taken != '0);
+    a_mark_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) mark[c] |-> !running[c] && !launch[c]);
+  end
+
+  a_one_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(launch));
+
+  // RUN END AND DIAGNOSIS
+  a_done_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> pending == '0 && running == '0 && active == '0);
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> running == '0 && launch == '0);
+  a_diag_single :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && diag |-> $onehot0(running));
+  a_diag_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) launch != '0 && diag |-> lane_valid == LANES'(1));
+
+endmodule
+
+bind tj_sched tj_sched_chk #(
+    .N_CLUSTERS(N_CLUSTERS),
+    .N_MEMS    (N_MEMS),
+    .GROUP_W   (GROUP_W)
+) u_sched_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .active       (active_q),
+    .budget       (budget_q),
+    .release_power(release_q),
+    .launch_power (launch_add),
+    .busy         (busy_q),
+    .done         (done_q),
+    .diag         (phases_q.diag),
+    .running      (running_q),
+    .idle         (cl_idle),
+    .cluster_done (cl_done),
+    .launch       (launch_pulse),
+    .mark         (mark_pulse),
+    .group_weight (group_weight_q),
+    .pending      (pending_q),
+    .taken        (taken),
+    .lane_valid   (lane_valid_q)
+);
