@@ -1,0 +1,167 @@
+// Bound assertions of the cluster: lane register, command bus and group completion.
+// verilator lint_off UNUSEDSIGNAL
+// The checker takes whole buses and looks at a few fields of each.
+module tj_cluster_chk
+  import tj_pkg::*;
+#(
+    parameter int N_MEMS = 4
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input cmd_t                                    cmd_q,
+    input logic        [N_MEMS-1:0][   RESP_W-1:0] resp_i,
+    input resp_t       [ LANES-1:0]                lane_resp_q,
+    input logic        [ LANES-1:0][MEM_IDX_W-1:0] seq_lane_mem,
+    input logic                                    chain_mg_valid,
+    input mg_op_e                                  seq_mg_op,
+    input logic                                    launch_valid,
+    input type_entry_t                             launch_entry,
+    input logic                                    seq_idle,
+    input logic                                    seq_record,
+    input logic                                    seq_done,
+    input logic        [ LANES-1:0]                group_lanes,
+    input mem_result_t [ LANES-1:0]                group_result,
+    input logic        [ LANES-1:0]                route_lanes,
+    input logic        [ LANES-1:0]                bira_load,
+    input logic        [ LANES-1:0]                bira_finish
+);
+  // verilator lint_on UNUSEDSIGNAL
+
+  localparam int HISTORY = RESP_FIXED + MAX_LATENCY + 1;
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
+  // LANE MUX REGISTER
+  resp_t [LANES-1:0] lane_expected;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      lane_expected[k] = int'(seq_lane_mem[k]) < N_MEMS ? resp_t'(resp_i[seq_lane_mem[k]]) : '0;
+    end
+  end
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    logic finished_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        finished_q <= 1'b0;
+      end else if (bira_load[k]) begin
+        finished_q <= 1'b0;
+      end else if (bira_finish[k]) begin
+        finished_q <= 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> lane_resp_q[k] == $past(lane_expected[k]));
+
+    // every failing word of a section reaches the analyzer before its finish
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (finished_q || bira_finish[k]) |-> !(lane_resp_q[k].fail && route_lanes[k]));
+  end
+
+  // COMMAND BUS
+  logic [HISTORY-2:0] compare_history_q;
+  logic [HISTORY-1:0] compare_history;
+  logic [HISTORY-1:0] read_window;
+  logic [  LAT_W-1:0] latency_q;
+
+  assign compare_history = {compare_history_q[HISTORY-2:0], cmd_q.op_valid && cmd_q.op_compare && !cmd_q.op_write};
+
+  always_comb begin
+    for (int i = 0; i < HISTORY; i++) begin
+      read_window[i] = i <= RESP_FIXED + int'(latency_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compare_history_q <= '0;
+      latency_q <= LAT_W'(MAX_LATENCY);
+    end else begin
+      compare_history_q <= compare_history[HISTORY-2:0];
+      if (launch_valid && seq_idle) begin
+        latency_q <= launch_entry.latency;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(chain_mg_valid && seq_mg_op != MG_NONE));
+
+  // A state read never meets a failing word on a response port.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_q.mg_op == MG_READ |-> (compare_history & read_window) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_q.mg_op != MG_NONE && !cmd_q.mg_all |->
+      int'(cmd_q.mg_mem) < N_MEMS);
+
+  // GROUP COMPLETION
+  logic outstanding_q;
+  logic [2:0] retry_limit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= 1'b0;
+      retry_limit_q <= '0;
+    end else begin
+      if (launch_valid && seq_idle) begin
+        outstanding_q <= 1'b1;
+        retry_limit_q <= launch_entry.spare_rows + 3'(launch_entry.spare_cols);
+      end else if (seq_done) begin
+        outstanding_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> seq_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_done |-> outstanding_q);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_done |=> !seq_done);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_record |=> seq_done);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q |-> !seq_idle);
+
+  for (genvar k = 0; k < LANES; k++) begin : g_result
+    logic legal;
+
+    assign legal = group_result[k].verdict inside {VERDICT_PASS, VERDICT_REPAIRED, VERDICT_UNREPAIRABLE,
+        VERDICT_VERIFY_FAIL, VERDICT_REPAIRABLE, VERDICT_ABORTED};
+
+    assert property (@(posedge clk) disable iff (!rst_n) seq_done && group_lanes[k] |-> legal);
+    assert property (@(posedge clk) disable iff (!rst_n) seq_done && group_lanes[k] |->
+        group_result[k].retries <= retry_limit_q);
+    assert property (@(posedge clk) disable iff (!rst_n) seq_done && group_lanes[k] &&
+        group_result[k].verdict != VERDICT_REPAIRED && group_result[k].verdict != VERDICT_REPAIRABLE |->
+        group_result[k].new_rows == '0 && group_result[k].new_cols == '0);
+  end
+
+endmodule
+
+bind tj_cluster tj_cluster_chk #(
+    .N_MEMS(N_MEMS)
+) u_cluster_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cmd_q         (cmd_q),
+    .resp_i        (resp_i),
+    .lane_resp_q   (lane_resp_q),
+    .seq_lane_mem  (seq_lane_mem),
+    .chain_mg_valid(chain_mg_valid),
+    .seq_mg_op     (seq_mg_op),
+    .launch_valid  (launch.launch),
+    .launch_entry  (launch.entry),
+    .seq_idle      (seq_idle),
+    .seq_record    (seq_record),
+    .seq_done      (seq_done),
+    .group_lanes   (group_lanes),
+    .group_result  (group_result),
+    .route_lanes   (route_lanes),
+    .bira_load     (bira_load),
+    .bira_finish   (bira_finish)
+);

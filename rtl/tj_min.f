@@ -1,0 +1,23 @@
+rtl/tj_pkg.sv
+rtl/tj_prog_if.sv
+rtl/tj_march_if.sv
+rtl/tj_bira_if.sv
+rtl/tj_chain_if.sv
+rtl/tj_launch_if.sv
+rtl/tj_sched_if.sv
+rtl/tj_regacc_if.sv
+rtl/tj_march.sv
+rtl/tj_bira_stage1.sv
+rtl/tj_bira_sub.sv
+rtl/tj_bira_pick.sv
+rtl/tj_bira.sv
+rtl/tj_rchain.sv
+rtl/tj_group_seq.sv
+rtl/tj_cluster.sv
+rtl/tj_sched_cmp.sv
+rtl/tj_sched_time.sv
+rtl/tj_sched_scan.sv
+rtl/tj_sched.sv
+rtl/tj_regs_prog.sv
+rtl/tj_regs.sv
+rtl/tj_top.sv
