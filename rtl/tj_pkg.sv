@@ -204,6 +204,16 @@ package tj_pkg;
 
   localparam int RESP_W = $bits(resp_t);
 
+  // CHAIN ACCESS COMMANDS
+  typedef enum logic [2:0] {
+    CHAIN_OPEN_ALL = 3'd0,  // capture whole active state, shift the marker in
+    CHAIN_OPEN_NEW = 3'd1,  // capture new spares only, shift the marker in
+    CHAIN_OPEN     = 3'd2,  // no capture, shift the marker in
+    CHAIN_SHIFT    = 3'd3,  // shift up to 32 data bits
+    CHAIN_UPDATE   = 3'd4,  // check the marker, then update every collar
+    CHAIN_CLOSE    = 3'd5   // abandon without update
+  } chain_cmd_e;
+
   // RUN CONTROL
   typedef struct packed {
     logic diag;

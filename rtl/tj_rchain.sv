@@ -23,14 +23,6 @@ module tj_rchain
     input  logic                          chain_so_i
 );
 
-  // Command codes of the chain interface. Verilator cannot reach an enum
-  // declared inside an interface through the port, so they are repeated here.
-  localparam logic [2:0] CMD_OPEN_ALL = 3'd0;
-  localparam logic [2:0] CMD_OPEN_NEW = 3'd1;
-  localparam logic [2:0] CMD_OPEN = 3'd2;
-  localparam logic [2:0] CMD_SHIFT = 3'd3;
-  localparam logic [2:0] CMD_UPDATE = 3'd4;
-
   localparam int WORD_W = APB_DATA_W;
   localparam int WORD_CNT_W = $clog2(WORD_W + 1);
   localparam int LAST_MEM = N_MEMS - 1;
@@ -44,9 +36,9 @@ module tj_rchain
     $error("tj_rchain: N_MEMS %0d out of range", N_MEMS);
   end
 
-  logic [2:0] command;
+  chain_cmd_e command;
 
-  assign command = 3'(access.cmd);
+  assign command = access.cmd;
 
   // CHAIN LENGTH
   // One memory per cycle, round and round. An open restarts the sum and waits
@@ -202,14 +194,14 @@ module tj_rchain
         RC_IDLE: begin
           if (access.req) begin
             case (command)
-              CMD_OPEN_ALL, CMD_OPEN_NEW, CMD_OPEN: begin
-                capture_op_q <= command == CMD_OPEN_ALL ? MG_CAPTURE_ALL :
-                                command == CMD_OPEN_NEW ? MG_CAPTURE_NEW : MG_NONE;
+              CHAIN_OPEN_ALL, CHAIN_OPEN_NEW, CHAIN_OPEN: begin
+                capture_op_q <= command == CHAIN_OPEN_ALL ? MG_CAPTURE_ALL :
+                                command == CHAIN_OPEN_NEW ? MG_CAPTURE_NEW : MG_NONE;
                 open_q <= 1'b0;
                 error_q <= 1'b0;
                 state_q <= RC_LENGTH;
               end
-              CMD_SHIFT: begin
+              CHAIN_SHIFT: begin
                 if (open_q) begin
                   kind_q <= KIND_DATA;
                   issue_left_q <= word_bits;
@@ -220,7 +212,7 @@ module tj_rchain
                   state_q <= RC_ACK;
                 end
               end
-              CMD_UPDATE: begin
+              CHAIN_UPDATE: begin
                 if (open_q) begin
                   kind_q <= KIND_FILL;
                   issue_left_q <= data_left;
@@ -316,8 +308,8 @@ module tj_rchain
     end
   end
 
-  assign len_restart = state_q == RC_IDLE && access.req && (command == CMD_OPEN_ALL
-      || command == CMD_OPEN_NEW || command == CMD_OPEN);
+  assign len_restart = state_q == RC_IDLE && access.req && (command == CHAIN_OPEN_ALL
+      || command == CHAIN_OPEN_NEW || command == CHAIN_OPEN);
 
   // OUTPUTS
   // The loader path bypasses the register sequence bit by bit. It is not yet

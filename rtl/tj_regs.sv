@@ -157,11 +157,9 @@ module tj_regs
   endfunction
 
   // CHAIN INTERFACE ARRAY
-  // The command type lives in the interface, so it is reached through the port.
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_chain
-    typedef chain[c].chain_cmd_e chain_cmd_t;
     assign chain[c].req = chain_req && chain_sel_q == CLUSTER_W'(c);
-    assign chain[c].cmd = chain_cmd_t'(chain_cmd_q);
+    assign chain[c].cmd = chain_cmd_e'(chain_cmd_q);
     assign chain[c].wdata = chain_wdata_q;
     assign chain_busy[c] = chain[c].busy;
     assign chain_ack[c] = chain[c].ack;
