@@ -1,0 +1,17 @@
+-f rtl/tj_min.f
+-f rtl/tj_chk.f
+-f rtl/tj_collar.f
+rtl/chk/tj_collar_chk.sv
++incdir+dv/model
++incdir+dv/tb
+dv/model/tj_dv_pkg.sv
+dv/model/tj_solver_pkg.sv
+dv/tb/tb_cfg_pkg.sv
+dv/tb/tb_sram_pkg.sv
+dv/tb/tb_apb_if.sv
+dv/tb/tb_sys_if.sv
+dv/tb/tb_func_if.sv
+dv/tb/tj_mem_model.sv
+dv/tb/tb_env_pkg.sv
+dv/tb/tb_tests_pkg.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,108 @@
+package tb_cfg_pkg;
+  import tj_pkg::*;
+
+  localparam int MAP_W = MAX_CLUSTERS * MAX_MEMS * TYPE_W;
+
+  function automatic type_entry_t entry(int addr_bits, int width, int col_bits, int latency, int rows,
+                                        int cols, bit col_high, int key, int weight);
+    type_entry_t e;
+    e = '0;
+    e.addr_bits = 4'(addr_bits);
+    e.width = 8'(width);
+    e.col_bits = 3'(col_bits);
+    e.latency = 2'(latency);
+    e.spare_rows = 3'(rows);
+    e.spare_cols = 2'(cols);
+    e.col_high = col_high;
+    e.row_key = 11'(key);
+    e.weight = 8'(weight);
+    return e;
+  endfunction
+
+`ifdef TB_CONFIG_MIX_A
+  localparam string CONFIG = "mix_a";
+  localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_A;
+`elsif TB_CONFIG_MIX_B
+  localparam string CONFIG = "mix_b";
+  localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_B;
+`elsif TB_CONFIG_MIX_C
+  localparam string CONFIG = "mix_c";
+  localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_C;
+`endif
+
+  // CONFIGURATIONS
+  // Each cluster's memory types are hex digits with memory 0 rightmost. The three mixes take
+  // their shapes from the reference model.
+`ifdef TB_CONFIG_MIX
+  localparam int N_CLUSTERS = tj_dv_pkg::mix_clusters(MIX);
+  localparam int N_MEMS = tj_dv_pkg::mix_mems(MIX);
+  localparam bit IS_MIX = 1;
+  function automatic logic [127:0] layout(int cluster);
+    return tj_dv_pkg::mix_layout(MIX, cluster);
+  endfunction
+  function automatic type_entry_t [TYPES-1:0] type_reset();
+    return tj_dv_pkg::mix_types(MIX);
+  endfunction
+`elsif TB_CONFIG_FULL
+  localparam string CONFIG = "full";
+  localparam bit IS_MIX = 0;
+  localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_A;
+  localparam int N_CLUSTERS = 32;
+  localparam int N_MEMS = 32;
+  function automatic logic [127:0] layout(int cluster);
+    return 128'h7654_3210_7654_3210_7654_3210_7654_3210;
+  endfunction
+  function automatic type_entry_t [TYPES-1:0] type_reset();
+    type_entry_t [TYPES-1:0] t = '0;
+    t[0] = entry(8, 8, 2, 1, 2, 1, 0, 'h15, 2);
+    t[1] = entry(9, 144, 3, 2, 4, 2, 1, 'h2a, 6);
+    t[2] = entry(10, 40, 4, 3, 1, 2, 0, 'h00, 4);
+    t[3] = entry(8, 16, 2, 2, 0, 0, 0, 'h00, 1);
+    t[4] = entry(9, 72, 3, 3, 4, 0, 1, 'h3f, 3);
+    t[5] = entry(8, 33, 2, 1, 3, 2, 0, 'h05, 2);
+    t[6] = entry(12, 72, 3, 2, 4, 2, 0, 'h0a4, 5);
+    t[7] = entry(11, 24, 4, 1, 2, 2, 1, 'h011, 3);
+    return t;
+  endfunction
+`else
+  localparam string CONFIG = "small";
+  localparam bit IS_MIX = 0;
+  localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_A;
+  localparam int N_CLUSTERS = 2;
+  localparam int N_MEMS = 7;
+  function automatic logic [127:0] layout(int cluster);
+    case (cluster)
+      0: return 128'h00_3_1100;
+      default: return 128'h6_5555_42;
+    endcase
+  endfunction
+  function automatic type_entry_t [TYPES-1:0] type_reset();
+    type_entry_t [TYPES-1:0] t = '0;
+    t[0] = entry(8, 8, 2, 1, 2, 1, 0, 'h15, 10);
+    t[1] = entry(9, 144, 3, 2, 4, 2, 1, 'h2a, 20);
+    t[2] = entry(10, 40, 4, 3, 1, 2, 0, 'h00, 15);
+    t[3] = entry(8, 16, 2, 2, 0, 0, 0, 'h00, 5);  // no spares
+    t[4] = entry(9, 72, 3, 3, 4, 0, 1, 'h3f, 12);
+    t[5] = entry(8, 33, 2, 1, 3, 2, 0, 'h05, 8);
+    t[6] = entry(13, 144, 4, 3, 4, 2, 0, 'h1a5, 40);  // march fill target
+    return t;
+  endfunction
+`endif
+
+  localparam type_entry_t [TYPES-1:0] TYPE_RESET = type_reset();
+
+  function automatic int type_of(int cluster, int mem);
+    logic [127:0] digits = layout(cluster);
+    return int'(digits[mem*TYPE_W+:TYPE_W]);
+  endfunction
+
+  function automatic logic [MAP_W-1:0] type_map();
+    logic [MAP_W-1:0] map = '0;
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) map[(c*MAX_MEMS+m)*TYPE_W+:TYPE_W] = TYPE_W'(type_of(c, m));
+    return map;
+  endfunction
+
+  localparam logic [MAP_W-1:0] TYPE_MAP = type_map();
+
+endpackage

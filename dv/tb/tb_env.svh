@@ -1,0 +1,348 @@
+// TEST ENVIRONMENT
+class tb_env;
+  string test_name;
+  tb_apb_agent apb;
+  virtual tb_sys_if sys;
+  tb_scoreboard board = new();
+  tb_program prog;
+  type_entry_t types[TYPES];
+  bit [31:0] enables[N_CLUSTERS];
+  int budget;
+  tj_fault_map faults[int];
+  repair_state_t active[int];  // expected active register of each memory before the next run
+  int failures;
+  string first_failure;
+  longint unsigned run_start;
+  int seed;
+
+  function new(string test_name, virtual tb_apb_if apb_vif, virtual tb_sys_if sys);
+    this.test_name = test_name;
+    this.sys = sys;
+    apb = new(apb_vif);
+    foreach (types[t]) types[t] = TYPE_RESET[t];
+    for (int c = 0; c < N_CLUSTERS; c++) enables[c] = 32'((64'd1 << N_MEMS) - 1);
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  endfunction
+
+  // MEMORIES
+  static function int number(int cluster, int mem);
+    return cluster * MAX_MEMS + mem;
+  endfunction
+
+  function type_entry_t entry_of(int num);
+    return types[type_of(num / MAX_MEMS, num % MAX_MEMS)];
+  endfunction
+
+  function tb_sram sram(int num);
+    return srams[num];
+  endfunction
+
+  function tj_fault_map fault_map(int num);
+    if (!faults.exists(num)) begin
+      faults[num] = new();
+      srams[num].faults = faults[num];
+    end
+    return faults[num];
+  endfunction
+
+  function void clear_faults();
+    foreach (faults[num]) faults[num].clear();
+  endfunction
+
+  function repair_state_t active_of(int num);
+    return active.exists(num) ? active[num] : '0;
+  endfunction
+
+  function bit enabled(int num);
+    return enables[num/MAX_MEMS][num%MAX_MEMS];
+  endfunction
+
+  // CHECKS
+  function void fail(string text);
+    if (failures == 0) first_failure = text;
+    failures++;
+    $display("[%0d] FAIL: %s", cycle, text);
+  endfunction
+
+  function void check(bit condition, string text);
+    if (!condition) fail(text);
+  endfunction
+
+  // RESET
+  task reset(int cycles = 4);
+    sys.rst_n <= 1'b0;
+    active.delete();
+    repeat (cycles) @(sys.cb);
+    sys.rst_n <= 1'b1;
+    @(sys.cb);
+  endtask
+
+  task idle(int cycles);
+    repeat (cycles) @(sys.cb);
+  endtask
+
+  // CONFIGURATION
+  task load_program(tb_program p);
+    prog = p;
+    foreach (p.elem[e]) apb.write(REG_ELEM + 16'(4 * e), p.elem[e]);
+    foreach (p.bg[k]) begin
+      apb.write(REG_BG_TILE + 16'(4 * k), p.bg[k].tile);
+      apb.write(REG_BG_FLAGS + 16'(4 * k), {30'b0, p.bg[k].invert_odd_col, p.bg[k].invert_odd_row});
+    end
+    apb.write(REG_SEC_SPARE, {19'b0, p.section[SEC_SPARE].last, 3'b0, p.section[SEC_SPARE].first});
+    apb.write(REG_SEC_ARRAY, {19'b0, p.section[SEC_ARRAY].last, 3'b0, p.section[SEC_ARRAY].first});
+    apb.write(REG_SEC_VERIFY, {19'b0, p.section[SEC_VERIFY].last, 3'b0, p.section[SEC_VERIFY].first});
+  endtask
+
+  task set_budget(int value);
+    budget = value;
+    apb.write(REG_BUDGET, 32'(value));
+  endtask
+
+  task set_enables(bit [31:0] masks[N_CLUSTERS]);
+    enables = masks;
+    for (int c = 0; c < N_CLUSTERS; c++) apb.write(REG_ENABLE + 16'(4 * c), masks[c]);
+  endtask
+
+  task enable_only(int list[$]);
+    bit [31:0] masks[N_CLUSTERS];
+    foreach (masks[c]) masks[c] = '0;
+    foreach (list[n]) masks[list[n]/MAX_MEMS][list[n]%MAX_MEMS] = 1'b1;
+    set_enables(masks);
+  endtask
+
+  task write_type(int t, type_entry_t e);
+    types[t] = e;
+    apb.write(REG_TYPE_GEOM + 16'(8 * t), geom_word(e));
+    apb.write(REG_TYPE_AUX + 16'(8 * t), aux_word(e));
+  endtask
+
+  static function bit [31:0] geom_word(type_entry_t e);
+    bit [31:0] w = '0;
+    w[3:0] = e.addr_bits;
+    w[11:4] = e.width;
+    w[14:12] = e.col_bits;
+    w[17:16] = e.latency;
+    w[22:20] = e.spare_rows;
+    w[25:24] = e.spare_cols;
+    w[28] = e.col_high;
+    return w;
+  endfunction
+
+  static function bit [31:0] aux_word(type_entry_t e);
+    return {8'b0, e.weight, 5'b0, e.row_key};
+  endfunction
+
+  // RUN CONTROL
+  task start(bit [31:0] phases, bit expect_error = 0);
+    foreach (srams[num]) srams[num].ops.delete();
+    run_start = cycle;
+    apb.write(REG_CTRL, CTRL_START | (phases & CTRL_ALL), expect_error);
+  endtask
+
+  task wait_done(longint unsigned max_cycles, output bit done);
+    bit [31:0] status;
+    longint unsigned limit = cycle + max_cycles;
+    done = 0;
+    while (cycle < limit) begin
+      apb.read(REG_STATUS, status);
+      if (status[STATUS_DONE] && !status[STATUS_BUSY]) begin
+        done = 1;
+        return;
+      end
+      idle(20);
+    end
+    fail($sformatf("run not done after %0d cycles", max_cycles));
+  endtask
+
+  task run(bit [31:0] phases, longint unsigned max_cycles, output bit done);
+    start(phases);
+    wait_done(max_cycles, done);
+  endtask
+
+  task read_result(int num, output mem_result_t result);
+    bit [31:0] word;
+    apb.read(result_addr(num / MAX_MEMS, num % MAX_MEMS), word);
+    result = mem_result_t'(word[RESULT_W-1:0]);
+  endtask
+
+  bit [31:0] last_results[int];
+
+  task read_results();
+    bit [31:0] word;
+    last_results.delete();
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) begin
+        apb.read(result_addr(c, m), word);
+        last_results[number(c, m)] = word;
+      end
+  endtask
+
+  function mem_result_t result_of(int num);
+    bit [31:0] word = last_results.exists(num) ? last_results[num] : '0;
+    return mem_result_t'(word[RESULT_W-1:0]);
+  endfunction
+
+  static function mem_result_t as_result(bit [31:0] word);
+    return mem_result_t'(word[RESULT_W-1:0]);
+  endfunction
+
+  task abort();
+    apb.write(REG_CTRL, CTRL_ABORT);
+  endtask
+
+  // REPAIR CHAIN
+  function int segment_length(int num);
+    return int'(seg_len_of(entry_of(num)));
+  endfunction
+
+  function int chain_length(int cluster);
+    int total = 0;
+    for (int m = 0; m < N_MEMS; m++) total += segment_length(number(cluster, m));
+    return total;
+  endfunction
+
+  // Chain stream of one cluster, slot 0 (the last collar) first.
+  function void encode_chain(int cluster, repair_state_t states[int], ref bit stream[$]);
+    stream.delete();
+    for (int s = 0; s < N_MEMS; s++) begin
+      int num = number(cluster, N_MEMS - 1 - s);
+      type_entry_t e = entry_of(num);
+      repair_state_t st = states.exists(num) ? states[num] : '0;
+      for (int i = 0; i < int'(e.spare_rows); i++) begin
+        stream.push_back(st.row_en[i]);
+        for (int b = 0; b < int'(row_bits_of(e)); b++) stream.push_back(st.row_addr[i][b]);
+      end
+      for (int j = 0; j < int'(e.spare_cols); j++) begin
+        stream.push_back(st.col_en[j]);
+        for (int b = 0; b < BIT_W; b++) stream.push_back(st.col_bit[j][b]);
+      end
+    end
+  endfunction
+
+  function void decode_chain(int cluster, bit stream[$], ref repair_state_t states[int]);
+    int k = 0;
+    for (int s = 0; s < N_MEMS; s++) begin
+      int num = number(cluster, N_MEMS - 1 - s);
+      type_entry_t e = entry_of(num);
+      repair_state_t st = '0;
+      for (int i = 0; i < int'(e.spare_rows); i++) begin
+        st.row_en[i] = stream[k++];
+        for (int b = 0; b < int'(row_bits_of(e)); b++) st.row_addr[i][b] = stream[k++];
+      end
+      for (int j = 0; j < int'(e.spare_cols); j++) begin
+        st.col_en[j] = stream[k++];
+        for (int b = 0; b < BIT_W; b++) st.col_bit[j][b] = stream[k++];
+      end
+      states[num] = st;
+    end
+  endfunction
+
+  task chain_command(int cluster, int command, bit [31:0] data = 0);
+    bit [31:0] status;
+    int polls = 0;
+    if (command < 0) apb.write(REG_CHAIN_DATA, data);
+    else apb.write(REG_CHAIN_CTRL, 32'(command) | (32'(cluster) << 8));
+    do begin
+      apb.read(REG_CHAIN_CTRL, status);
+      polls++;
+    end while (status[0] && polls < 500);
+    check(!status[0], $sformatf("chain of cluster %0d still busy", cluster));
+  endtask
+
+  // Shift the whole chain of one cluster. With update the new image is loaded and the
+  // committed flags set; without it the chain is closed and the old image only read out.
+  task chain_transfer(int cluster, bit [2:0] open_command, repair_state_t load[int], bit update,
+                      output repair_state_t seen[int]);
+    bit in_stream[$];
+    bit out_stream[$];
+    bit [31:0] status;
+    bit [31:0] word;
+    int length = chain_length(cluster);
+
+    encode_chain(cluster, load, in_stream);
+    chain_command(cluster, open_command);
+    apb.read(REG_CHAIN_CTRL, status);
+    check(int'(status[27:16]) == length, $sformatf("cluster %0d chain length %0d, expected %0d", cluster,
+                                                   status[27:16], length));
+    check(status[1], $sformatf("cluster %0d chain not open", cluster));
+    for (int k = 0; k < length; k += 32) begin
+      bit [31:0] data = '0;
+      for (int b = 0; b < 32 && k + b < length; b++) data[b] = in_stream[k+b];
+      chain_command(cluster, -1, data);
+      apb.read(REG_CHAIN_DATA, word);
+      for (int b = 0; b < 32 && k + b < length; b++) out_stream.push_back(word[b]);
+    end
+    chain_command(cluster, update ? 4 : 5);
+    apb.read(REG_CHAIN_CTRL, status);
+    check(!status[2], $sformatf("cluster %0d chain error after %s", cluster, update ? "update" : "close"));
+    check(!status[1], $sformatf("cluster %0d chain still open", cluster));
+    decode_chain(cluster, out_stream, seen);
+  endtask
+
+  task chain_read(int cluster, output repair_state_t seen[int]);
+    repair_state_t none[int];
+    chain_transfer(cluster, 0, none, 0, seen);
+  endtask
+
+  // Load committed spares into one cluster's collars.
+  task chain_load(int cluster, repair_state_t load[int]);
+    repair_state_t seen[int];
+    chain_transfer(cluster, 2, load, 1, seen);
+    for (int m = 0; m < N_MEMS; m++) begin
+      int num = number(cluster, m);
+      repair_state_t st = load.exists(num) ? load[num] : '0;
+      st.row_committed = st.row_en;
+      st.col_committed = st.col_en;
+      active[num] = state_clean(entry_of(num), st);
+    end
+  endtask
+
+  // Repair state as the repair port shows it in mission mode (enables and addresses only).
+  function repair_state_t port_state(int num);
+    repair_state_t st = '0;
+    tj_rport_t port = srams[num].repair_now;
+    st.row_en = port.rr_en;
+    st.col_en = port.rc_en;
+    for (int i = 0; i < MAX_SPARE_ROWS; i++) if (port.rr_en[i]) st.row_addr[i] = port.rr_addr[i];
+    for (int j = 0; j < MAX_SPARE_COLS; j++) if (port.rc_en[j]) st.col_bit[j] = port.rc_bit[j];
+    return st;
+  endfunction
+
+  static function repair_state_t spares_only(repair_state_t st);
+    repair_state_t out = '0;
+    out.row_en = st.row_en;
+    out.col_en = st.col_en;
+    for (int i = 0; i < MAX_SPARE_ROWS; i++) if (st.row_en[i]) out.row_addr[i] = st.row_addr[i];
+    for (int j = 0; j < MAX_SPARE_COLS; j++) if (st.col_en[j]) out.col_bit[j] = st.col_bit[j];
+    return out;
+  endfunction
+
+  static function string state_text(repair_state_t st);
+    string text = "";
+    for (int i = 0; i < MAX_SPARE_ROWS; i++)
+      if (st.row_en[i]) text = {text, $sformatf(" R%0d=%0d%s", i, st.row_addr[i], st.row_committed[i] ? "c" : "")};
+    for (int j = 0; j < MAX_SPARE_COLS; j++)
+      if (st.col_en[j]) text = {text, $sformatf(" C%0d=%0d%s", j, st.col_bit[j], st.col_committed[j] ? "c" : "")};
+    return text == "" ? " none" : text;
+  endfunction
+
+  // END OF TEST
+  task finish();
+    foreach (srams[num])
+      if (srams[num].port_errors != 0) fail(srams[num].port_error_text);
+    if (apb.unexpected != 0) fail($sformatf("%0d unexpected APB responses, first: %s", apb.unexpected,
+                                            apb.first_problem));
+    if (board.problems.size() != 0)
+      fail($sformatf("%0d port sequence mismatches, first: %s", board.problems.size(), board.problems[0]));
+    $display("[%0d] checked %0d port sections (%0d operations), %0d APB transfers", cycle, board.checked_sections,
+             board.checked_ops, apb.transfers);
+    if (failures == 0) begin
+      $display("TEST PASSED: %s", test_name);
+      $finish;
+      return;
+    end
+    $display("TEST FAILED: %s (%0d failures, first: %s)", test_name, failures, first_failure);
+    $fatal(1, "test failed");
+  endtask
+endclass

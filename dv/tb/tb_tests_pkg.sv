@@ -1,0 +1,111 @@
+package tb_tests_pkg;
+  import tj_pkg::*;
+  import tj_dv_pkg::*;
+  import tj_solver_pkg::*;
+  import tb_sram_pkg::*;
+  import tb_cfg_pkg::*;
+  import tb_env_pkg::*;
+
+`include "tb_test_base.svh"
+`include "tb_tests_flow.svh"
+`include "tb_tests_review.svh"
+`include "tb_tests_timing.svh"
+`include "tb_tests_regs.svh"
+
+  // TEST SELECTION
+  class tb_runner;
+    virtual tb_apb_if apb;
+    virtual tb_sys_if sys;
+
+    function new(virtual tb_apb_if apb, virtual tb_sys_if sys);
+      this.apb = apb;
+      this.sys = sys;
+    endfunction
+
+    function tb_test create(string name);
+      tb_test test;
+      case (name)
+        "one_cluster": begin
+          test_one_cluster t = new();
+          test = t;
+        end
+        "random_chips": begin
+          test_random_chips t = new();
+          test = t;
+        end
+        "power_parallel": begin
+          test_power_parallel t = new();
+          test = t;
+        end
+        "corners": begin
+          test_corners t = new();
+          test = t;
+        end
+        "dr1_row_key": begin
+          test_dr1_row_key t = new();
+          test = t;
+        end
+        "dr2_committed": begin
+          test_dr2_committed t = new();
+          test = t;
+        end
+        "dr3_retry": begin
+          test_dr3_retry t = new();
+          test = t;
+        end
+        "dr5_locks": begin
+          test_dr5_locks t = new();
+          test = t;
+        end
+        "dr10_busy": begin
+          test_dr10_busy t = new();
+          test = t;
+        end
+        "raw_latency3": begin
+          test_raw_latency3 t = new();
+          test = t;
+        end
+        "march_fill": begin
+          test_march_fill t = new();
+          test = t;
+        end
+        "reset_midrun": begin
+          test_reset_midrun t = new();
+          test = t;
+        end
+        "abort_phases": begin
+          test_abort_phases t = new();
+          test = t;
+        end
+        "test_time": begin
+          test_test_time t = new();
+          test = t;
+        end
+        "regs_access": begin
+          test_regs_access t = new();
+          test = t;
+        end
+        "chain_mismatch": begin
+          test_chain_mismatch t = new();
+          test = t;
+        end
+        default: test = null;
+      endcase
+      return test;
+    endfunction
+
+    task run();
+      string name;
+      tb_test test;
+      if (!$value$plusargs("test=%s", name)) name = "one_cluster";
+      test = create(name);
+      if (test == null) begin
+        $display("TEST FAILED: %s (no such test)", name);
+        $fatal(1, "unknown test");
+      end
+      test.setup(name, apb, sys);
+      test.start();
+    endtask
+  endclass
+
+endpackage
