@@ -19,7 +19,7 @@ OPERATORS = [
     (r"&&", "||"),
     (r"\|\|", "&&"),
     (r"(?<![<>=!])>=", ">"),
-    (r"(?<![<>=!-])>(?!=)", ">="),
+    (r"(?<![<>=!-])>(?![=>])", ">="),
     (r"\+ 1\b", "- 1"),
     (r"- 1\b", "+ 1"),
     (r"1'b1", "1'b0"),
@@ -40,9 +40,15 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|`|import|module|endmodule|input|output|inout|
 def candidates(files):
     rows = []
     for path in files:
-        for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
+        lines = (ROOT / path).read_text().splitlines()
+        for number, text in enumerate(lines, 1):
             code = text.split("//", 1)[0]
-            if not code.strip() or SKIP.match(code):
+            # parameter checks at elaboration are not logic
+            following = " ".join(lines[number:number + 2])
+            if "$error" in following or "$fatal" in following:
+                continue
+            # reset branches are left out: inverting one only breaks every test at once
+            if not code.strip() or SKIP.match(code) or "rst_n" in code:
                 continue
             if any(re.search(pattern, code) for pattern, _ in OPERATORS):
                 kind = "control" if CONTROL.search(code) else "data"

@@ -1,0 +1,25 @@
+Mutant table
+============
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each one is a one-line fault that
+``dv/mutants/run.py`` applies to a copy of the source tree under ``build/``. The product source is
+never switched or edited by it. The row names the test that must catch the fault, and a fault is
+caught only when that test reports a failure, its own cycle watchdog included. A build error or a
+wall-clock time-out is not a catch.
+
+We draw three rows per unit with ``dv/mutants/draw.py``, which shuffles the unit's candidate lines
+with ``shuf`` and a fixed random source. Half of the rows, rounded up, come from control lines
+(conditions, state, handshakes) and the rest from data lines. The fault is the first operator of a
+fixed list that applies to the line (``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``>`` and
+``>=`` swapped, constants ``1'b0`` and ``1'b1`` swapped, ``&`` and ``|`` swapped, ``+ 1`` and ``- 1``
+swapped, negation removed). Lines in reset branches and elaboration-time parameter checks are not
+candidates.
+
+The table is committed before any run. A row leaves it only if it stops building or its line is
+gone, and later draws only add rows, for units that have none yet. A unit's rows run in CI from the
+landing in which its own tests first pass. The units drawn so far are tj_bira, tj_march, tj_collar,
+tj_rchain, tj_regs and tj_sched. The TAP, fuse controller, boot loader and diagnosis log get their
+rows when they are built.
+
+A row that survives its test needs a new test, or a proof of equivalence with eqy or mcy. At most
+two rows may be waived, each with its reason here. None is waived.
