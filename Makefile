@@ -21,7 +21,7 @@ RTL_F_full    := rtl/tj_full.f
 # collar geometries linted on their own: ADDR_BITS WIDTH LATENCY SPARE_ROWS SPARE_COLS
 COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1
 
-.PHONY: all lint elab test ci clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) lint-collar elab-collar
+.PHONY: all lint elab test mutants ci clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) lint-collar elab-collar
 
 all: lint elab test
 
@@ -64,7 +64,11 @@ test:
 
 # every CI check, counted; ends with the pass/fail line
 ci:
-	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --lint --elab --tests
+	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --lint --elab --tests --mutants
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+mutants:
+	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --mutants

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import importlib.util
 import os
 import re
 import subprocess
@@ -97,6 +98,7 @@ def main():
     parser.add_argument("--lint", action="store_true")
     parser.add_argument("--elab", action="store_true")
     parser.add_argument("--tests", action="store_true")
+    parser.add_argument("--mutants", action="store_true")
     parser.add_argument("--filter", default="")
     parser.add_argument("--only", default="", help="one test, as bench/test")
     args = parser.parse_args()
@@ -139,6 +141,19 @@ def main():
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
             for result in pool.map(lambda r: run_test(build, *r), runs):
                 results.append(result)
+
+    # MUTANTS
+    if args.mutants:
+        spec = importlib.util.spec_from_file_location("mutants", ROOT / "dv" / "mutants" / "run.py")
+        mutants = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(mutants)
+        rows = mutants.load_rows()
+        threads = 2
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:
+            for row, outcome in pool.map(lambda r: mutants.run_row(r, build / "mutants", threads), rows):
+                log = build / "mutants" / row["id"] / "run.log"
+                print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}", flush=True)
+                results.append((f"mutant/{row['id']}", outcome == "killed", 0.0, log))
 
     # SUMMARY
     passed = failed = unexpected = 0

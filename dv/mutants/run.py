@@ -47,6 +47,12 @@ def run_row(row, build, jobs):
     return row, "killed" if killed else "survived"
 
 
+def load_rows():
+    header, *body = TABLE.read_text().splitlines()
+    names = header.split("\t")
+    return [dict(zip(names, line.split("\t"))) for line in body if line.strip()]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
@@ -54,10 +60,7 @@ def main():
     parser.add_argument("--waived", default="", help="comma-separated ids waived with a reason in the table doc")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
-    rows = []
-    header, *body = TABLE.read_text().splitlines()
-    names = header.split("\t")
-    rows = [dict(zip(names, line.split("\t"))) for line in body if line.strip()]
+    rows = load_rows()
     waived = set(filter(None, args.waived.split(",")))
     workers = max(1, (subprocess.os.cpu_count() or 2) // args.jobs)
     passed = failed = 0
