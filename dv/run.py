@@ -44,9 +44,9 @@ def run(cmd, log, timeout, cwd=ROOT):
     return code, time.time() - start
 
 
-def benches():
+def benches(suite=""):
     """Yield (name, file list, top module, extra args, test list)."""
-    for unit in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
+    for unit in sorted((ROOT / "dv" / "unit").glob("*/files.f")) if not suite else []:
         name = unit.parent.name
         tests_file = unit.parent / "tests.list"
         tests = read_list(tests_file) if tests_file.exists() else [[name]]
@@ -54,7 +54,7 @@ def benches():
     tb_files = ROOT / "dv" / "tb" / "files.f"
     for config in sorted((ROOT / "dv" / "tb" / "configs").glob("*.args")):
         name = config.stem
-        tests_file = CASES / f"{name}.list"
+        tests_file = CASES / (f"{name}.{suite}.list" if suite else f"{name}.list")
         if not tb_files.exists() or not tests_file.exists():
             continue
         extra = config.read_text().split()
@@ -70,7 +70,7 @@ def compile_bench(build, name, files, top, extra, threads):
     return name, code == 0 and (mdir / "sim").exists(), secs
 
 
-def run_test(build, bench, test):
+def run_test(build, bench, test, timeout=TEST_TIMEOUT):
     name, *plusargs = test
     seed = "1"
     for arg in plusargs:
@@ -78,7 +78,7 @@ def run_test(build, bench, test):
             seed = arg.split("=", 1)[1]
     log = build / bench / f"{name}.log"
     cmd = [str(build / bench / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
-    code, secs = run(cmd, log, TEST_TIMEOUT)
+    code, secs = run(cmd, log, timeout)
     text = log.read_text(errors="replace")
     passed = code == 0 and re.search(r"^TEST PASSED", text, re.M) and not re.search(
         r"^TEST FAILED|%Error|Assertion failed", text, re.M)
@@ -101,6 +101,8 @@ def main():
     parser.add_argument("--mutants", action="store_true")
     parser.add_argument("--filter", default="")
     parser.add_argument("--only", default="", help="one test, as bench/test")
+    parser.add_argument("--suite", default="", help="run the <config>.<suite>.list lists instead")
+    parser.add_argument("--timeout", type=int, default=TEST_TIMEOUT, help="seconds per test")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -119,13 +121,14 @@ def main():
 
     # SIMULATION
     if args.tests:
-        selected = [b for b in benches() if re.search(args.filter, b[0])]
+        selected = [b for b in benches(args.suite) if re.search(args.filter, b[0])]
         if args.only:
             bench, test = args.only.split("/", 1)
             selected = [(*b[:4], [t for t in b[4] if t[0] == test]) for b in selected if b[0] == bench]
-        threads = max(1, args.jobs // max(1, min(len(selected), args.jobs)))
+        # two builds per core pair keeps every core busy through the long C++ compiles
+        threads = max(1, args.jobs // 2)
         built = {}
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
             jobs = [pool.submit(compile_bench, build, name, files, top, extra, threads)
                     for name, files, top, extra, _ in selected]
             for job in jobs:
@@ -139,7 +142,7 @@ def main():
                 continue
             runs += [(name, t) for t in tests]
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            for result in pool.map(lambda r: run_test(build, *r), runs):
+            for result in pool.map(lambda r: run_test(build, *r, args.timeout), runs):
                 results.append(result)
 
     # MUTANTS

@@ -44,9 +44,9 @@ module tj_top
         },
         default: '0
     },
-    parameter bit HAS_TAP = 1'b0,
-    parameter bit HAS_FUSE = 1'b0,
-    parameter bit HAS_DIAG = 1'b0
+    parameter bit HAS_TAP = 1'b1,
+    parameter bit HAS_FUSE = 1'b1,
+    parameter bit HAS_DIAG = 1'b1
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,

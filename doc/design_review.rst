@@ -1,0 +1,164 @@
+Design review
+=============
+
+The plan was reviewed before any design work by engineers who had no part in
+it and saw only the requirements and the plan. They worked concrete cases
+through it step by step, recomputed its budgets and reported only faults they
+could show. A second review of the revised plan added five more cases
+(SR-1 to SR-5). Every finding below has its failing case, its severity, what
+we changed or why we did not, and the test or run that covers it.
+
+Test names are those of the top-level testbench (dv/tests/cases). A test
+marked *planned* belongs to a unit that is not built yet. Whether each test
+currently passes is kept in the known-issues list, not here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - DR-1
+     - A 4,096 x 72 type, mux 8, four spare rows and row key 0x0A4. In
+       spare-row map the spares replace port rows 0 to 3, but a walk of
+       physical rows 0 to 3 reaches port rows 0x0A4 to 0x0A7. No spare row is
+       tested, a fault in spare row 2 goes unseen, and a fail on main row
+       0x0A4 marks a good spare bad, so a repairable memory is called
+       unrepairable.
+     - high
+     - A spare-row pass walks port rows 0 to Rs-1 with the row key bypassed,
+       and a fail on port row i marks spare row i bad.
+     - dr1_row_key
+   * - DR-2
+     - Spare row 0 takes row 100 at wafer sort and is committed. At final
+       test spare row 0 fails on bit 9. The plan called the memory
+       unrepairable, although a new spare column on bit 9 covers the only
+       failing cell.
+     - high
+     - The array phase runs with the committed spares active. A fail on a
+       committed row can be covered by new columns or a higher replacement
+       row, and a fail under a committed column only by a higher column.
+       The spare test does not judge committed spares, and the solver takes
+       them as fixed.
+     - dr2_committed, tb_bira, tb_solver
+   * - DR-3
+     - Bit 9 fails in rows 10, 20 and 30, and both spare columns fail only
+       when mapped onto bit 9. One retry takes column 1 after column 0, fails
+       verify again and gives up, while four spare rows would repair the
+       memory.
+     - high
+     - Retry repeats while every suspect of the latest verify is a new spare,
+       at most Rs + Cs rounds.
+     - dr3_retry
+   * - DR-4
+     - A type entry is edited so its segment is 24 bits while the collars
+       hold 22. The fuse count pass decodes misaligned chains, makes records
+       for spares never enabled, and blows a valid-looking pass. Fuse bits
+       cannot be cleared.
+     - high
+     - The count pass shifts behind the marker and refuses the pass before
+       any bit is blown unless every marker appears at its computed length.
+       The check is repeated before the CRC, and a late failure programs the
+       CRC complement and reports an error. Configuration is locked during
+       fuse operations (DR-5).
+     - fuse directed tests, planned (tj_fuse not built)
+   * - DR-5
+     - Budget 100, groups of types A (40) and B (50) running, active power
+       90. Firmware raises A's weight to 60 mid-run. Active power reads 110,
+       or a subtract-at-end counter later lets a launch reach 120. Program
+       and section writes mid-run also escape the start check.
+     - high
+     - Budget, type table, march program and section ranges are locked from
+       the start of a run, boot or fuse operation until it ends (PSLVERR, no
+       effect). Group weights are latched at launch.
+     - dr5_locks for runs, with the boot and fuse parts planned. The power
+       assertion is on in every test.
+   * - DR-6
+     - A response enters tj_top from a collar flop, crosses the 32-to-1 lane
+       mux and then all of analyzer stage 1, about 26 gate levels plus the
+       input delay, more than 2.5 ns.
+     - high
+     - The lane mux output is registered in tj_cluster, inside the fixed
+       response latency, so stage 1 starts from a flop.
+     - syn/bira/run.sh times tj_bira alone at 400 MHz (see the README).
+       Timing of tj_cluster with its lane register is not run yet.
+   * - DR-7
+     - Budget 100, four memories of weight 20 in cluster 0 and four of weight
+       30 in cluster 1, equal group time T. First-come forming takes 3T
+       against a bound of 2T. A second shape (budget 5, sixteen short
+       memories against four long ones of 4T) loses 25%. A bound taken from
+       the groups the scheduler formed would hide the loss.
+     - medium
+     - The bound is computed from full groups, independent of the
+       scheduler. The launch policy is designed on the model against three
+       fixed mixes that include both shapes.
+     - test_time on MIX_A, MIX_B and MIX_C
+   * - DR-8
+     - One cluster already holds four analyzers (about 52,000 cells), so no
+       reduced tj_top gets under 40,000 cells, and a 65,000-cell layout needs
+       about 20 GB and over two hours.
+     - medium
+     - Layout runs unit by unit from one config and SDC.
+     - make pnr per unit, not run yet
+   * - DR-9
+     - With diagnosis on, early exit ends the array phase of an unrepairable
+       memory, so the log misses later fails.
+     - low
+     - Diagnosis disables early exit.
+     - diagnosis test with an unrepairable memory, planned (tj_diag not
+       built)
+   * - DR-10
+     - After a clk reset the collars pass functional traffic before the
+       repairs are reloaded.
+     - low
+     - Collars hold func_busy_o from reset until repair_done.
+     - dr10_busy in the build without fuses, with the fuse build planned
+   * - SR-1
+     - A committed spare goes bad at a later pass. Unless a new spare can
+       take over its cells, the memory is lost although spares remain.
+     - high
+     - Fixed by the cell supply priority (the highest-index enabled spare
+       supplies the cell) and the analyzer's replacement rows and columns.
+     - dr2_committed, tb_bira, tb_solver
+   * - SR-2
+     - A clk reset while a TAP register write is in flight. The TCK side
+       still holds its request, and after reset the write would be replayed
+       into the freshly reset registers.
+     - medium
+     - Rule settled. After a clk reset the clk side raises a reset flag and
+       accepts no TAP request until the TCK side has dropped its request and
+       acknowledged the flag.
+     - TAP reset tests, planned (tj_tap not built)
+   * - SR-3
+     - Collars sit far from tj_top in the floorplan. The command bus,
+       response buses and chain are registered only at their ends, so those
+       wires must cross the die in one 2.5 ns cycle.
+     - medium
+     - Open. A fix needs an architecture change (pipeline stages on the
+       cluster buses) and is listed as a known issue.
+     - none yet
+   * - SR-4
+     - A memory fails verify, or runs out of retry rounds, with new spares
+       still in its active register. A later fuse pass captures them and
+       records a repair that was never verified.
+     - high
+     - Fixed. At the end of a group every lane whose verdict is
+       UNREPAIRABLE or VERIFY_FAIL, and every lane of an aborted group, gets
+       its new spares cleared, so a spare that failed verify or was never
+       verified by an aborted group is never captured or committed. A
+       VERIFY-only re-test that passes keeps the earlier soft repair.
+     - corners (a spare column that fails only in verify), dr3_retry and
+       abort_phases (no new spare left after an abort). The check that a
+       fuse pass captures no such spare is planned with tj_fuse.
+   * - SR-5
+     - A fuse bit of a pass header is refused. The records behind it are
+       still blown, and the header count that later passes depend on may be
+       wrong.
+     - medium
+     - Rule settled. No record is blown unless the header reads back with
+       the intended majority count, and the whole pass is read back bit for
+       bit before success or commit.
+     - fuse directed tests, planned (tj_fuse not built)

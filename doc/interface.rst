@@ -1,0 +1,1795 @@
+Trujillo-BISR interface
+=======================
+
+Trujillo-BISR tests and repairs up to 1,024 embedded SRAMs, grouped in up to
+32 clusters of up to 32 memories. Every memory has up to four spare rows and
+two spare columns. A spare column is a spare bit-slice, so it replaces one
+data bit in every word. Each memory gets a collar (tj_collar) that is placed
+next to it, outside tj_top. Inside tj_top sit the registers (tj_regs), the
+scheduler (tj_sched) and one controller per cluster (tj_cluster) with a march
+engine, four analyzers and the repair chain controller.
+
+A run tests groups of up to four memories of one type in lockstep. It tests
+the spares, marches the array, analyzes the failing words in hardware, writes
+the repair into the collars (soft repair) and verifies it. Repairs can be read
+and loaded over the repair chain. In builds with the fuse option they are also
+recorded in a 4,096-bit eFuse store and loaded back at every power-on.
+
+This note is what we verify against. It covers what is seen at the ports of
+tj_top and tj_collar and at the registers, and the rules behind them.
+
+.. note::
+
+   The TAP (tj_tap), the fuse controller (tj_fuse), the boot loader (tj_boot)
+   and the diagnosis log (tj_diag) are not built yet. Their sections give the
+   rules settled for them and are marked as not yet built. An entry marked
+   *TBD* with a unit name is a detail that unit has not fixed yet.
+
+
+Clocks, resets and build options
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Signal
+     - Frequency
+     - Use
+   * - clk
+     - 400 MHz
+     - Every unit except the TAP, including the collars, APB4 and the eFuse
+       interface
+   * - tck
+     - 50 MHz
+     - TAP and its IEEE 1687-style network only
+   * - rst_n
+     - clk
+     - Active low, synchronous to clk. The integrator synchronizes its
+       deassertion.
+   * - trst_n
+     - async
+     - Active low, asynchronous, TAP only. It resets the TAP without tck
+       running, as IEEE 1149.1 requires.
+
+The TAP reaches the clk domain only through request and acknowledge handshakes
+with the data held stable.
+
+Three top-level parameters select optional units. HAS_TAP selects the TAP,
+HAS_FUSE selects the fuse controller and the boot loader together, and
+HAS_DIAG selects the diagnosis log. The default build has all three on. The
+port list never changes. A left-out unit drives its outputs to their idle
+values, its registers read as zero, and a write to them gets PSLVERR. A build
+without the TAP is reached over APB only. A build without fuses loads its
+repairs over APB (see `Repair chain`_) and raises repair_done with
+CTRL.RELEASE.
+
+
+tj_top
+------
+
+Parameters
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Parameter
+     - Range
+     - Meaning
+   * - N_CLUSTERS
+     - 1 to 32
+     - Number of clusters
+   * - N_MEMS
+     - 1 to 32
+     - Memories in every cluster
+   * - TYPE_MAP
+     - 4 bits per memory
+     - Type of memory m of cluster c at bits [(c*32+m)*4 +: 4] of a
+       4,096-bit vector. The index uses 32 whatever N_MEMS is.
+   * - TYPE_RESET
+     - type_entry_t [15:0]
+     - Reset contents of the type table
+   * - HAS_TAP, HAS_FUSE, HAS_DIAG
+     - 0 or 1, default 1
+     - Build options
+
+Ports
+~~~~~
+
+Every port is synchronous to clk unless the table says otherwise. Reset values
+hold while rst_n (or trst_n for the TAP) is low. CMD_W is 99 and RESP_W is 159.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 18 10 10 38
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Reset
+     - Description
+   * - clk
+     - in
+     - 1
+     -
+     -
+     - System clock
+   * - rst_n
+     - in
+     - 1
+     - clk
+     -
+     - System reset
+   * - psel, penable, pwrite
+     - in
+     - 1 each
+     - clk
+     -
+     - APB4 control
+   * - paddr
+     - in
+     - 16
+     - clk
+     -
+     - Byte address, word aligned
+   * - pwdata
+     - in
+     - 32
+     - clk
+     -
+     - Write data
+   * - pstrb
+     - in
+     - 4
+     - clk
+     -
+     - Byte strobes, honored on RW fields
+   * - pprot
+     - in
+     - 3
+     - clk
+     -
+     - Ignored
+   * - prdata
+     - out
+     - 32
+     - clk
+     - 0
+     - Read data
+   * - pready
+     - out
+     - 1
+     - clk
+     - 0
+     - Low throughout reset, so no transfer completes
+   * - pslverr
+     - out
+     - 1
+     - clk
+     - 0
+     - Error response (see `PSLVERR`_)
+   * - tck
+     - in
+     - 1
+     -
+     -
+     - TAP clock
+   * - trst_n
+     - in
+     - 1
+     - async
+     -
+     - TAP reset
+   * - tms, tdi
+     - in
+     - 1 each
+     - tck
+     -
+     - TAP inputs
+   * - tdo
+     - out
+     - 1
+     - tck
+     - 0
+     - TAP output, 0 without the TAP
+   * - tdo_en
+     - out
+     - 1
+     - tck
+     - 0
+     - High while tdo is driven (Shift-IR, Shift-DR), 0 without the TAP
+   * - fuse_rd
+     - out
+     - 1
+     - clk
+     - 0
+     - Read strobe, one cycle, one read outstanding
+   * - fuse_raddr
+     - out
+     - 7
+     - clk
+     - 0
+     - 32-bit word address of the read
+   * - fuse_rdata
+     - in
+     - 32
+     - clk
+     -
+     - Read data, valid 4 cycles after fuse_rd
+   * - fuse_pgm
+     - out
+     - 1
+     - clk
+     - 0
+     - Program pulse, high for the programmed width
+   * - fuse_paddr
+     - out
+     - 12
+     - clk
+     - 0
+     - Bit address of the pulse, stable while fuse_pgm is high
+   * - repair_done
+     - out
+     - 1
+     - clk
+     - 0
+     - Repairs loaded. Set by the boot loader, or by CTRL.RELEASE in builds
+       without fuses. Sticky until reset.
+   * - irq
+     - out
+     - 1
+     - clk
+     - 0
+     - OR of IRQ_STATUS and IRQ_EN, level
+   * - cl_cmd
+     - out
+     - N_CLUSTERS x CMD_W
+     - clk
+     - 0
+     - Command bus of each cluster, driven from a flop
+   * - cl_resp
+     - in
+     - N_CLUSTERS*N_MEMS x RESP_W
+     - clk
+     -
+     - Response bus of memory m of cluster c at index c*N_MEMS+m
+   * - cl_chain_en
+     - out
+     - N_CLUSTERS
+     - clk
+     - 0
+     - Repair chain shift enable of each cluster
+   * - cl_chain_si
+     - out
+     - N_CLUSTERS
+     - clk
+     - 0
+     - Repair chain data into collar 0
+   * - cl_chain_so
+     - in
+     - N_CLUSTERS
+     - clk
+     -
+     - Repair chain data out of collar N_MEMS-1
+
+Integration
+~~~~~~~~~~~
+
+The integrator places one collar per memory and connects it as follows:
+
+- cl_cmd[c] goes to cmd_i of every collar of cluster c, and resp_o of collar m
+  goes to cl_resp[c*N_MEMS+m].
+- The chain runs from cl_chain_si[c] into collar 0, from chain_so_o of collar
+  m into chain_si_i of collar m+1, and from collar N_MEMS-1 into
+  cl_chain_so[c]. cl_chain_en[c] goes to every collar of cluster c.
+- repair_done goes to repair_done_i of every collar.
+- Collar m of cluster c gets MEM_INDEX = m, and its geometry parameters must
+  match the type entry of that memory. A mismatch shows up as a chain error
+  (see `Repair chain`_).
+
+
+tj_collar
+---------
+
+Parameters
+~~~~~~~~~~
+
+============ ============ ===================================================
+Parameter    Range        Meaning
+============ ============ ===================================================
+ADDR_BITS    8 to 13      log2 of the word count
+WIDTH        8 to 144     Data bits
+COL_BITS     2 to 4       log2 of the column mux
+LATENCY      1 to 3       Read latency of the memory in cycles
+SPARE_ROWS   0 to 4       Spare rows (Rs)
+SPARE_COLS   0 to 2       Spare columns (Cs)
+MEM_INDEX    0 to 31      Position of the memory in its cluster
+============ ============ ===================================================
+
+Ports
+~~~~~
+
+Every port is synchronous to clk. W is WIDTH and A is ADDR_BITS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 14 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Reset
+     - Description
+   * - clk, rst_n
+     - in
+     - 1 each
+     -
+     - Clock and synchronous reset
+   * - cmd_i
+     - in
+     - CMD_W
+     -
+     - Command bus, registered in the collar
+   * - resp_o
+     - out
+     - RESP_W
+     - 0
+     - Response bus, from a flop
+   * - chain_en_i
+     - in
+     - 1
+     -
+     - Chain shift enable
+   * - chain_si_i
+     - in
+     - 1
+     -
+     - Chain data in
+   * - chain_so_o
+     - out
+     - 1
+     - 0
+     - Chain data out, from a flop (combinational from chain_si_i when the
+       segment length is zero)
+   * - repair_done_i
+     - in
+     - 1
+     -
+     - Repairs loaded, from tj_top repair_done
+   * - func_ce_i, func_we_i
+     - in
+     - 1 each
+     -
+     - Functional access, ignored while func_busy_o is high
+   * - func_addr_i
+     - in
+     - A
+     -
+     - Functional address
+   * - func_wdata_i
+     - in
+     - W
+     -
+     - Functional write data
+   * - func_rdata_o
+     - out
+     - W
+     -
+     - mem_rdata_i passed through
+   * - func_busy_o
+     - out
+     - 1
+     - 1
+     - High from reset until repair_done_i, and while the memory is in a
+       group
+   * - mem_ce_o, mem_we_o
+     - out
+     - 1 each
+     - 0
+     - Memory port control
+   * - mem_addr_o
+     - out
+     - A
+     - 0
+     - Memory port address
+   * - mem_wdata_o
+     - out
+     - W
+     - 0
+     - Memory port write data
+   * - mem_rdata_i
+     - in
+     - W
+     -
+     - Memory port read data
+   * - mem_rr_en_o
+     - out
+     - 4
+     - 0
+     - Spare row enables
+   * - mem_rr_addr_o
+     - out
+     - 4 x 11
+     - 0
+     - Spare row addresses (row field of the port address)
+   * - mem_rc_en_o
+     - out
+     - 2
+     - 0
+     - Spare column enables
+   * - mem_rc_bit_o
+     - out
+     - 2 x 8
+     - 0
+     - Spare column data-bit indices
+
+In mission mode, with func_busy_o low, the functional port passes straight
+to the memory port in the same cycle. func_rdata_o is mem_rdata_i without a
+register, so the functional read latency is the memory's own LATENCY. Spares
+with an index at or above SPARE_ROWS or SPARE_COLS are never enabled.
+
+The collar also behaves as follows:
+
+- A spare row address keeps only the rb = ADDR_BITS - COL_BITS row bits.
+  MG_WRITE drops the higher bits of mg_addr, and MG_READ and mem_rr_addr_o
+  return them as zero.
+- func_busy_o and mem_ce_o follow rst_n without a register. In every cycle
+  in which rst_n is low, the first one included, func_busy_o is high and
+  mem_ce_o is low, so the memory port is idle throughout reset. The other
+  memory and repair port outputs reach their reset value of 0 at the first
+  clock edge of the reset.
+- func_busy_o rises at the same clock edge as the first test operation of a
+  group reaches the memory port. A command that puts the collar in the group
+  in cycle t makes it busy from cycle t+1. It falls in the cycle after the
+  first command without the collar in the group, provided repair_done_i is
+  high.
+
+
+Memory types
+------------
+
+The type table holds 16 entries. Software can rewrite it over APB, so one
+build can serve many geometries, but every collar is built with its own
+memory's geometry and the two must agree.
+
+============ ======================================= ===========
+Field        Meaning                                 Legal
+============ ======================================= ===========
+addr_bits    log2 of words (a power of 2)            8 to 13
+width        Data bits                               8 to 144
+col_bits     log2 of the column mux (4, 8 or 16)     2 to 4
+latency      Read latency in cycles                  1 to 3
+spare_rows   Spare rows, Rs                          0 to 4
+spare_cols   Spare columns, Cs                       0 to 2
+col_high     Column-select bits above the row bits   0 or 1
+row_key      XOR key on the row bits                 any
+weight       Power weight                            0 to 255
+============ ======================================= ===========
+
+The row bits are rb = addr_bits - col_bits, so a type has 2^rb rows (16 to
+2,048). An entry outside the legal ranges is invalid. Only the low rb bits of
+row_key are used.
+
+Two registers hold an entry. Bits not listed read zero and ignore writes.
+
+========== ========= ============
+Register   Bits      Field
+========== ========= ============
+TYPE_GEOM  [3:0]     addr_bits
+TYPE_GEOM  [11:4]    width
+TYPE_GEOM  [14:12]   col_bits
+TYPE_GEOM  [17:16]   latency
+TYPE_GEOM  [22:20]   spare_rows
+TYPE_GEOM  [25:24]   spare_cols
+TYPE_GEOM  [28]      col_high
+TYPE_AUX   [10:0]    row_key
+TYPE_AUX   [23:16]   weight
+========== ========= ============
+
+The packed form (tj_pkg::type_entry_t, 42 bits, used by TYPE_RESET) is, from
+bit 0: addr_bits [3:0], width [11:4], col_bits [14:12], latency [16:15],
+spare_rows [19:17], spare_cols [21:20], col_high [22], row_key [33:23] and
+weight [41:34].
+
+
+Addresses and the physical walk
+-------------------------------
+
+A port address a has addr_bits bits. With col_high = 0 it is {port_row, col},
+and with col_high = 1 it is {col, port_row}, where col has col_bits bits and
+port_row has rb bits. The row field used on the repair port, in the analyzer,
+in the chain and in fuse records is always port_row.
+
+The memory stores cells physically. Physical row = port_row XOR (row_key
+masked to rb bits), and physical column = col. Faults are injected at
+physical cells.
+
+The march engine walks physical counters (row, col) with row in 0 to R-1 and
+col in 0 to M-1, where M = 2^col_bits. Normally R = 2^rb and port_row = row
+XOR key. In a spare-row pass R = Rs and port_row = row, so the key is
+bypassed and the pass reaches port rows 0 to Rs-1, which are the rows the
+spare rows replace in that mode.
+
+
+March program
+-------------
+
+The program is shared by every cluster. It has 32 elements (ELEM), eight
+backgrounds (BG_TILE, BG_FLAGS) and three section ranges (SEC_SPARE,
+SEC_ARRAY, SEC_VERIFY).
+
+Elements
+~~~~~~~~
+
+An element is a march element or a pause element, selected by bit 31.
+
+======== ======== ==========================================================
+Kind     Bits     Field
+======== ======== ==========================================================
+both     [31]     pause (1 = pause element)
+pause    [23:0]   Cycle count, 1 or more
+march    [0]      down (1 = descending addresses)
+march    [1]      fast_col (0 = fast-row order, 1 = fast-column order)
+march    [4:2]    Background index
+march    [7:5]    Operation count, 1 to 6
+march    [19:8]   Operations, operation i in [9+2i:8+2i]
+march    [30:20]  Must be zero
+======== ======== ==========================================================
+
+Each operation is one of four codes. The tile is the background tile after the
+odd-row and odd-column inversion for the address.
+
+====== ====== =====================================
+Code   Name   Action
+====== ====== =====================================
+0      R0     Read, expect the tile
+1      R1     Read, expect the inverted tile
+2      W0     Write the tile
+3      W1     Write the inverted tile
+====== ====== =====================================
+
+Backgrounds
+~~~~~~~~~~~
+
+BG_TILE[k] is a 32-bit tile. BG_FLAGS[k] bit 0 inverts the tile on odd rows
+and bit 1 inverts it on odd columns. At physical counters (row, col) the tile
+is BG_TILE XOR 32 copies of ((flag0 AND row[0]) XOR (flag1 AND col[0])). Bit
+b of a word takes tile bit (b mod 32). Note that the inversion follows the
+physical counters, not the port address.
+
+Sections
+~~~~~~~~
+
+SEC_SPARE, SEC_ARRAY and SEC_VERIFY each hold first in [4:0] and last in
+[12:8]. A section runs elements first to last in index order, and first must
+not be above last.
+
+A program used by a run is valid when every selected section has first <=
+last and every element in it is valid. A march element is valid with an
+operation count of 1 to 6 and bits [30:20] zero, and a pause element is valid
+with a count of at least 1. Bits [30:24] of a pause element are not checked
+and have no effect.
+
+Operation sequence
+~~~~~~~~~~~~~~~~~~
+
+Within a section the command bus carries exactly this sequence, one operation
+per cycle:
+
+1. Elements run in index order from first to last.
+2. A march element visits addresses in this order. Up with fast_col = 0 is
+   for col in 0..M-1, for row in 0..R-1. Up with fast_col = 1 is for row in
+   0..R-1, for col in 0..M-1. Down is the exact reverse of the matching up
+   sequence.
+3. At every address the element's operations are issued in listed order, one
+   per cycle.
+4. A pause element of count n leaves exactly n cycles with no operation.
+5. There is no idle cycle between operations, inside an element or across an
+   element boundary, other than pause cycles.
+
+Reads carry op_compare = 1 and writes op_compare = 0. The number of cycles
+before the first operation of a section, and between sections and phases, is
+not specified. A test aligns on the first operation of each section.
+
+A read of the address written in the previous cycle is legal and returns the
+new data, so the engine has no hazard logic. The testbench checks this at read
+latency 3 across an element boundary.
+
+
+Command bus
+-----------
+
+Each cluster drives one command bus (tj_pkg::cmd_t, 99 bits) to all of its
+collars. It carries at most one test operation per cycle, the group, and at
+most one management command per cycle.
+
+============ ========= ====================================================
+Field        Bits      Meaning
+============ ========= ====================================================
+op_valid     [98]      Test operation present
+op_write     [97]      1 = write, 0 = read
+op_compare   [96]      Compare the read data
+op_addr      [95:83]   Port address
+op_tile      [82:51]   Data tile, already inverted for this address
+lane_valid   [50:47]   Lane k in use
+lane_mem     [46:27]   Memory index of lane k at [27+5k +: 5]
+rmode        [26:24]   Repair-port mode
+mg_op        [23:21]   Management command (0 = none)
+mg_all       [20]      Address every collar of the cluster
+mg_mem       [19:15]   Addressed collar when mg_all = 0
+mg_col       [14]      MG_WRITE: 1 = spare column, 0 = spare row
+mg_spare     [13:12]   MG_WRITE: spare index
+mg_en        [11]      MG_WRITE: enable
+mg_addr      [10:0]    MG_WRITE: row address, or bit index in [7:0]
+============ ========= ====================================================
+
+Groups
+~~~~~~
+
+A collar is in the group in a cycle when lane_valid[k] is set and lane_mem[k]
+equals its MEM_INDEX for some k. A collar acts on a test operation only while
+it is in the group, so up to four memories of one type run from one stream.
+
+In the group, the collar drives its memory port from the command bus (idle
+when op_valid = 0), holds func_busy_o high and drives its repair port as
+rmode says. Outside a group the repair port drives the active repair register
+and the memory port belongs to the functional side, which is gated by
+func_busy_o.
+
+================= ===== ====================================================
+rmode             Code  Spares enabled on the repair port
+================= ===== ====================================================
+RMODE_OFF         0     None
+RMODE_ROW_MAP     1     Spare row i at row address i, for every i < Rs
+RMODE_COL_MAP     2     Spare column j at bit j, for every j < Cs
+RMODE_COMMITTED   3     Enabled spares whose committed flag is set
+RMODE_ACTIVE      4     Every enabled spare
+(unused)          5-7   None, as RMODE_OFF
+================= ===== ====================================================
+
+Timing and compare
+~~~~~~~~~~~~~~~~~~
+
+A test operation on cmd_i in cycle t is on the memory port in cycle t+1,
+with mem_ce_o = 1, mem_we_o = op_write, mem_addr_o = op_addr and, for a
+write, op_tile replicated across the word (bit b takes tile bit b mod 32). For
+a compared read the collar compares the read data with the tile of cycle t
+replicated across the word. The failing-bit vector is (read data XOR expected)
+masked to bits below WIDTH, and in RMODE_COL_MAP further masked to bits below
+Cs. A compared read with a nonzero vector puts a failing word on resp_o in
+cycle t + 2 + LATENCY.
+
+Inside tj_top the cluster selects the four lane responses and registers them
+before the analyzers. A failing word therefore reaches its analyzer in cycle
+t + 3 + LATENCY. Nothing between collar and analyzer can stall.
+
+Response bus
+~~~~~~~~~~~~
+
+Each collar returns tj_pkg::resp_t (159 bits) from a flop.
+
+======== ========== =========================================================
+Field    Bits       Meaning
+======== ========== =========================================================
+fail     [158]      Failing word
+state    [157]      Repair state read (MG_READ)
+addr     [156:144]  Port address of the failing word
+vec      [143:0]    Failing-bit vector (bits at or above WIDTH zero), or the
+                    72-bit repair state in [71:0] when state = 1
+======== ========== =========================================================
+
+In a cycle with neither fail nor state set, addr and vec carry no
+information. The cluster never issues MG_READ while failing words can still
+arrive from that collar. If the two ever met, the compared read would win,
+whether it failed or not, and the state response would be lost.
+
+
+Management commands
+-------------------
+
+A management command goes to the collar named by mg_mem, or to every collar of
+the cluster when mg_all is set. One can be issued per cycle.
+
+================ ===== ======================================================
+Command          Code  Effect
+================ ===== ======================================================
+MG_NONE          0     None
+MG_READ          1     resp_o carries state = 1 and the repair state in
+                       vec[71:0] in cycle t+2
+MG_WRITE         2     Spare mg_spare (column if mg_col, else row) gets enable
+                       mg_en and address mg_addr. Its committed flag clears.
+                       With mg_en = 0 the address is still stored.
+MG_CAPTURE_ALL   3     Shadow register gets the segment of the whole active
+                       register
+MG_CAPTURE_NEW   4     Shadow register gets the segment of the active
+                       register with committed spares written as zero
+MG_UPDATE        5     Active register gets the shadow register, and each
+                       spare's committed flag gets its enable
+MG_COMMIT        6     Committed flag set on every enabled spare
+MG_CLEAR_NEW     7     Every uncommitted spare gets enable 0 and address 0
+================ ===== ======================================================
+
+A command on cmd_i in cycle t takes effect at the end of cycle t+1. A
+management command or test operation presented in cycle t+1 or later sees
+the new state. A test operation presented in the same cycle t still runs
+with the old repair state. MG_READ samples the state of cycle t+1, so it
+sees every command presented up to cycle t-1.
+
+
+Memory model contract
+---------------------
+
+The memory is a testbench model. The collar expects this behavior from it.
+
+- Plain port: ce, we, addr, wdata and rdata. A write takes place at the clock
+  edge. A read issued in cycle t (ce = 1, we = 0) gives rdata during cycle
+  t + latency. A read of the address written in the previous cycle returns
+  the new data.
+- Repair port: rr_en[3:0], rr_addr[3:0][10:0] (port_row), rc_en[1:0] and
+  rc_bit[1:0][7:0]. It is sampled with each access.
+- Faults: stuck-at cells in the main array, the spare rows and the spare
+  columns, row, column and cluster patterns, and faults that appear only
+  while a spare is mapped to a given row or bit.
+
+Each access supplies cell (port_row, col, bit b) from exactly one place:
+
+1. If an enabled spare column has bit index b, the highest-index such column
+   supplies it. Spare column j holds one cell per physical row and column
+   position.
+2. Otherwise, if an enabled spare row has address port_row, the
+   highest-index such row supplies it. Spare row i holds one cell per column
+   position and bit.
+3. Otherwise the main array cell (physical row, col, b) supplies it.
+
+The highest index wins so that a new spare can take over from a committed
+spare that has gone bad. Note that a spare column wins over a spare row on a
+cell they share.
+
+
+Repair state
+------------
+
+Each collar holds three pieces of repair state.
+
+- Active register. It drives the repair port in mission mode and in
+  RMODE_ACTIVE.
+- Shadow register. It is the collar's segment of the cluster repair chain.
+- Committed flags, one per spare. A committed spare is one that came from the
+  chain (boot or APB load) or was committed after a fuse pass.
+
+The state as read by MG_READ (tj_pkg::repair_state_t, 72 bits) is laid out as
+follows. Spares at or above Rs or Cs read zero.
+
+================ ================== ==========================================
+Field            Bits               Meaning
+================ ================== ==========================================
+row_addr[i]      [11i+10:11i]       Row address of spare row i
+row_en           [47:44]            Spare row enables
+col_bit[j]       [48+8j+7:48+8j]    Bit index of spare column j
+col_en           [65:64]            Spare column enables
+row_committed    [69:66]            Committed flags of the spare rows
+col_committed    [71:70]            Committed flags of the spare columns
+================ ================== ==========================================
+
+A spare counts as committed only while both its enable and its committed
+flag are set.
+
+The committed flags change as follows:
+
+- MG_UPDATE sets the flag of every spare it enables and clears the others.
+  The chain update of a boot or an APB load is an MG_UPDATE to every collar.
+- MG_COMMIT sets the flag of every enabled spare. The fuse controller issues
+  it after a pass is programmed.
+- MG_WRITE clears the flag of the spare it writes. Analyzer repairs are
+  written this way, so they are new spares until committed.
+- MG_CLEAR_NEW leaves committed spares alone.
+
+A clk reset clears the active and shadow registers and every committed flag.
+
+
+Repair chain
+------------
+
+Segments
+~~~~~~~~
+
+A memory's segment has L = Rs*(1+rb) + Cs*9 bits, at most 66, and a type with
+no spares has no segment. Bit 0 leaves the collar first. From bit 0 the
+segment holds, for each spare row i in turn, its enable and then its rb
+address bits LSB first, and then, for each spare column j, its enable and its
+8 bit-index bits LSB first.
+
+When chain_en_i is high the collar shifts its shadow register one place
+toward bit 0, taking chain_si_i into bit L-1, and chain_so_o is the flop
+holding bit 0. A collar with L = 0 passes chain_si_i straight to chain_so_o.
+
+When a capture and a shift fall in the same cycle, the capture wins and the
+shift is lost. MG_UPDATE loads the shadow as it was before a shift in the
+same cycle. For a capture or update on cmd_i in cycle t, chain_en_i must
+therefore be low in cycle t+1, and the first shift after a capture can come
+in cycle t+2. The chain controller leaves one more cycle, so its first shift
+after a capture is in cycle t+3, and it does not shift after issuing an
+update.
+
+Chain order
+~~~~~~~~~~~
+
+The chain of a cluster runs from tj_top into collar 0, through every collar
+and back out of collar N_MEMS-1. Slot s is collar N_MEMS-1-s, the memory s
+places from the far end. The cluster length is the sum of its segments, at
+most 2,112 bits. The stream that leaves the chain is slot 0 first, each
+segment bit 0 first. A data stream shifted in is in the same order, so its
+first bit ends in slot 0, bit 0.
+
+Marker and update
+~~~~~~~~~~~~~~~~~
+
+Every load shifts the 16-bit marker 0xC3A5 in first, LSB first, and then the
+L data bits. Out-stream bits 0 to L-1 are the old contents and bits L to L+15
+must equal the marker. Only then is MG_UPDATE sent to every collar of the
+cluster. Otherwise the cluster's chain error is set and no collar updates. The
+marker check covers both a broken chain and a chain whose length differs
+from the one the type table gives.
+
+APB chain access
+~~~~~~~~~~~~~~~~
+
+Software reaches one cluster's chain at a time through CHAIN_CTRL and
+CHAIN_DATA. Chips without fuses load their repairs from boot flash this way.
+
+==== =========== ==========================================================
+Code Command     Action
+==== =========== ==========================================================
+0    OPEN_ALL    MG_CAPTURE_ALL to the cluster, then shift the marker in
+1    OPEN_NEW    MG_CAPTURE_NEW to the cluster, then shift the marker in
+2    OPEN        Shift the marker in, no capture
+3    SHIFT       Shift up to 32 data bits (issued by a CHAIN_DATA write)
+4    UPDATE      Shift the remaining data bits as zero, check the marker,
+                 then MG_UPDATE every collar of the cluster
+5    CLOSE       Abandon without update
+==== =========== ==========================================================
+
+A chain access runs as follows:
+
+1. Write CHAIN_CTRL with an OPEN command and the cluster in [12:8].
+2. Write CHAIN_DATA once per 32 data bits. The k-th write (from 0) shifts
+   min(32, L - 32k) bits of the write data in, LSB first.
+3. After the k-th write, a read of CHAIN_DATA gives out-stream bits
+   [32k +: 32]. The 16 bits pushed out by the marker are held, so software
+   sees the old contents from bit 0.
+4. Write CHAIN_CTRL with UPDATE, or with CLOSE to leave the collars as they
+   were.
+
+CHAIN_CTRL.length is the cluster length computed from the type table. After
+UPDATE, CHAIN_CTRL.error tells whether the marker was found, and ERROR
+records ERR_CHAIN if it was not. The cluster selected by the last CHAIN_CTRL
+write stays selected for CHAIN_DATA and for CHAIN_CTRL reads.
+
+Every command is one APB transfer. A CHAIN_CTRL or CHAIN_DATA write completes
+only when the chain controller has finished the command, so software never
+polls CHAIN_CTRL.busy. Codes 6 and 7 and an absent cluster are refused (see
+`PSLVERR`_).
+
+The chain controller adds these rules:
+
+- An OPEN command restarts the sum of the segment lengths from the type
+  table, one memory per cycle, so a table write made just before it is
+  always seen.
+- The marker shift starts only after the capture has reached the shadow
+  registers (see `Segments`_).
+- In step 3, an out-stream bit that has not left the chain by the end of
+  the write reads as zero. Out-stream bits L and above are marker bits, so
+  when L mod 32 is 1 to 15 the top 16 - (L mod 32) bits of the last read are
+  zero. A CHAIN_DATA write after all L data bits are in shifts nothing and
+  follows the same rule.
+- The CHAIN_DATA value of a cluster is kept until the next CHAIN_DATA write
+  to that cluster, and it is zero after reset.
+- A CHAIN_DATA write while no chain is open shifts nothing, completes
+  without PSLVERR and sets CHAIN_DATA to zero.
+- UPDATE while no chain is open shifts nothing and sets CHAIN_CTRL.error, so
+  ERROR records ERR_CHAIN.
+- CHAIN_CTRL.error is cleared by the next OPEN command of that cluster.
+  CLOSE leaves it as it is.
+- UPDATE closes the chain whether or not the marker was found. It keeps
+  the chain controller busy, and its APB write waiting, until every collar
+  of the cluster has applied MG_UPDATE.
+- An OPEN command while a chain is open starts a new load.
+
+
+Analyzer
+--------
+
+The analyzer is fixed exactly, because a test compares its repairs with the
+model's. Each cluster has four analyzers (tj_bira), one per lane, and each
+takes one failing word (row r, failing-bit vector F) per cycle with no
+backpressure. The fault classes (single, sparse, must-repair), the rule that
+a fail already covered by a chosen spare is skipped, and the parallel
+sub-analyzers with one ordering of row and column spares each follow the
+survey *Built-in Repair Analysis* (section 1, RA, and section 3, Previous
+Works, on CRESTA).
+
+Spares and budgets
+~~~~~~~~~~~~~~~~~~
+
+At load the analyzer takes the memory's repair state and the good flags from
+the spare test.
+
+- Spare row i < Rs is committed when its enable and committed flag are set.
+  FR is the set of rows i < Rs that are not committed and are good. The row
+  budget is the size of FR.
+- The same rules with the column good flags give FC and the column budget.
+- Committed spares take no budget and no string position, and the spare
+  test never judges them.
+
+Sub-analyzers
+~~~~~~~~~~~~~
+
+There is one sub-analyzer per ordering string of the build's maximum spares,
+four R and two C, which gives 15. A string is read as a 6-bit number with C
+as 1 and the first decision as the most significant bit, and the strings are
+numbered in ascending order of that number. Number 0 is RRRRCC and number 14
+is CCRRRR. The strings do not depend on the type, because the budgets limit
+what a sub-analyzer may take. A build with smaller maximums derives its
+string set the same way (two rows and one column give three strings).
+
+Each sub-analyzer holds four row slots (valid, address, and a replacement flag
+with the committed index it replaces), two column slots (valid, bit, and a
+replacement flag), a string position p and a failed flag.
+
+Per failing word
+~~~~~~~~~~~~~~~~
+
+Every sub-analyzer that has not failed handles the word (r, F) in these steps.
+
+1. Committed columns. Bit b of F is supplied by a committed column if one or
+   more committed columns hold b, the highest-index one supplying it.
+
+   - If a bit of F is supplied by committed column 1, the sub-analyzer fails.
+   - If a bit b of F is supplied by committed column 0, it is covered when a
+     replacement column slot holds b. Otherwise a replacement column at b is
+     allocated if spare column 1 is in FC and the column budget is not used
+     up, and the sub-analyzer fails if not. This step is forced and p does
+     not move.
+
+   Fn is F without the bits supplied by committed columns.
+2. If r is in an allocated row slot, Fn is covered.
+3. U is Fn without the bits of the allocated column slots. If U is empty the
+   word is covered.
+4. Let k be the number of bits in U and cr the column budget that remains.
+5. If r is the address of an enabled committed row, let i be the index of
+   the highest such row. The row option is a replacement row for i. It is
+   allowed when the row budget remains and the replacement rows would still
+   have an assignment. That holds when, for every t, the number of
+   replacement rows whose committed index is t or more does not exceed the
+   number of FR indices above t.
+
+   - If k > cr the word is must-repair. The row option is taken, or the
+     sub-analyzer fails, and p does not move.
+   - Otherwise string[p] decides. R takes the row option or fails. C
+     allocates the bits of U as columns. In both cases p advances.
+6. Otherwise, if k > cr, the word is must-repair. Row r is allocated if the
+   row budget remains, and the sub-analyzer fails if not. p does not move.
+7. Otherwise string[p] decides. R allocates row r if the row budget remains
+   and fails if not. C allocates the bits of U as columns, the lowest bit
+   index into the lowest free slot. p advances.
+
+A type with no spares is therefore unrepairable on its first failing word.
+When every sub-analyzer has failed the analyzer reports all_failed.
+
+Result
+~~~~~~
+
+After the last word of the array phase, the memory is repairable if any
+sub-analyzer survives. The winner is the survivor with the fewest new spares,
+counting rows, columns and replacements, and the lowest number among equals.
+Its spares go to physical spares as follows:
+
+- Replacement rows first, in descending order of the committed index they
+  replace, each to the lowest FR index above that committed index.
+- Then normal rows in allocation order to the remaining FR indices in
+  ascending order.
+- A replacement column takes spare column 1.
+- Normal columns in allocation order go to the remaining FC indices in
+  ascending order.
+
+The result holds the new spares only, with committed flags zero. Its timing
+inside the cluster is given in `Analyzer lane`_.
+
+Verify classification
+~~~~~~~~~~~~~~~~~~~~~
+
+In the verify phase the analyzer is loaded with the active repair and only
+classifies. For each failing bit b of a word at row r:
+
+- If an enabled spare column holds b, the highest-index such column is a
+  suspect.
+- Otherwise, if an enabled spare row holds r, the highest-index such row is
+  a suspect.
+- Otherwise the bit is uncovered.
+
+The exhaustive solver of the testbench decides repairability from the
+definition, independently of these steps. A memory is repairable exactly when
+its good, uncommitted spares can be enabled so that every failing cell is
+supplied by a new spare under the rules of `Memory model contract`_, with the
+committed spares in place.
+
+
+Group flow
+----------
+
+A group is up to four memories of one type in one cluster. The cluster's
+group sequencer runs the phases selected in CTRL.
+
+1. SPARE. If Rs > 0, the spare section runs with row_map set and rmode
+   RMODE_ROW_MAP, and a fail on port row i marks spare row i bad. If Cs > 0,
+   the spare section runs again over every row with rmode RMODE_COL_MAP, and
+   a fail on bit j marks spare column j bad. Only uncommitted spares are
+   marked. The bad flags start clear at launch. Testing the spares before
+   the array and leaving bad ones out follows *Global block level redundancy
+   scheme for repair of clustered fault cells* (section 3, Proposed Method).
+2. State read (with SPARE or ARRAY). At group start, before the spare test,
+   MG_READ of each lane memory. The state it returns tells the spare test
+   which spares are committed and is loaded into the analyzer at the start
+   of ARRAY. The reads are management commands only and add nothing to the
+   operations on the memory port.
+3. ARRAY. The array section runs with rmode RMODE_COMMITTED, so old defects
+   under committed spares are hidden and a defect inside a committed spare
+   shows at the address it repairs. Failing words go to the lane's analyzer,
+   and to the log when DIAG is set. When the analyzer of every lane has
+   failed and DIAG is clear, the array section ends early. If the failing
+   word that makes the last lane fail is on resp_o in cycle t, test
+   operations continue on cl_cmd through cycle t+4 and none appears from
+   cycle t+5 on.
+4. REPAIR (with ARRAY). Lane by lane, MG_CLEAR_NEW and then MG_WRITE of
+   each new spare of a repairable lane.
+5. VERIFY. MG_READ of each lane, analyzer load for classification, then the
+   verify section with rmode RMODE_ACTIVE and every bit compared. Verify is
+   skipped only when every lane of the group is UNREPAIRABLE.
+6. Retry (ARRAY, REPAIR and VERIFY all selected). A lane whose verify failed
+   with no uncovered bit and only uncommitted suspects gets its suspects
+   marked bad and MG_CLEAR_NEW, and phases 2 to 5 run again with only the
+   retrying lanes in the group. Each round marks at least one more spare bad,
+   so a lane gets at most Rs + Cs rounds. A lane out of rounds is
+   VERIFY_FAIL.
+7. End. Every lane whose verdict is UNREPAIRABLE or VERIFY_FAIL gets
+   MG_CLEAR_NEW, and so does every lane of an aborted group. Failed or
+   unfinished new spares are therefore never captured for fuses or
+   committed. Other lanes keep their new spares, so a VERIFY-only re-test
+   that passes keeps the soft repair of the earlier run.
+
+The group's result records are written one cycle before the cluster reports
+done, so every record is final when STATUS.done is set. The sequencer drops
+the group from lane_valid in the cycle after done, and cl_cmd shows this one
+cycle later.
+
+Verdicts
+~~~~~~~~
+
+===== ============== ===========================================================
+Code  Verdict        Meaning
+===== ============== ===========================================================
+0     NOT_TESTED     Not enabled, or no run since reset or START
+1     PASS           No fail in the array test or verify, whichever ran.
+                     A run with SPARE only, or with no phase, gives PASS.
+2     REPAIRED       Array fails, soft repair written, verify passed or not
+                     selected
+3     UNREPAIRABLE   Array fails that the good spares cannot cover
+4     VERIFY_FAIL    Verify failed and no retry round followed (an
+                     uncovered bit, a committed suspect, no rounds left, or
+                     no repair written in this run)
+5     SKIPPED        Weight alone above the budget, never launched
+6     ABORTED        Stopped by ABORT, or enabled but not launched before it
+7     REPAIRABLE     Array fails that can be repaired, REPAIR not selected,
+                     verify passed or not selected
+===== ============== ===========================================================
+
+A fail in the spare test only marks spares bad and does not change the
+verdict by itself. A run with ARRAY and VERIFY but without REPAIR writes no
+repair, and its verify runs against the active repair the memory already
+holds. A lane with repairable array fails then gets VERIFY_FAIL if verify
+fails and REPAIRABLE if it passes. An UNREPAIRABLE lane keeps its verdict
+whatever verify finds.
+
+Result record
+~~~~~~~~~~~~~
+
+RESULT[c][m] holds tj_pkg::mem_result_t in bits [17:0]. Bits [31:18] read
+zero.
+
+=========== ======== =====================================================
+Field       Bits     Meaning
+=========== ======== =====================================================
+verdict     [2:0]    Verdict code
+retries     [5:3]    Retry rounds run
+new_rows    [9:6]    New spare rows of the analyzer's repair
+new_cols    [11:10]  New spare columns of the analyzer's repair
+bad_rows    [15:12]  Uncommitted spare rows marked bad (spare test or retry)
+bad_cols    [17:16]  Uncommitted spare columns marked bad
+=========== ======== =====================================================
+
+new_rows and new_cols are set only for REPAIRED and REPAIRABLE, and read
+zero for every other verdict. For REPAIRABLE they show the repair that was
+found but not written. A memory that gets ABORTED in a running group keeps
+the retry count and bad-spare masks it had reached. A memory marked SKIPPED,
+or ABORTED without being launched, has every field but the verdict zero.
+
+
+Cluster internals
+-----------------
+
+The interfaces of the march engine and the analyzer lanes inside the cluster
+are fixed here as well, for the analyzer's unit testbench and the checkers
+of both units.
+
+March engine
+~~~~~~~~~~~~
+
+tj_march runs one section per start, on the tj_march_if interface.
+
+- A start is taken only while busy is low. For a start in cycle t the first
+  operation of the section is on the engine's outputs in cycle t+4, or the
+  first idle cycle if the section begins with a pause element. The cluster's
+  command flop adds one cycle, so cl_cmd carries it in cycle t+5.
+- busy is high from cycle t+1 through the cycle of the last operation or
+  pause cycle on the outputs. done is high for one cycle, the cycle after
+  that, and busy is already low in it. A start in the done cycle is taken.
+- An abort in cycle t, while busy, lets the operation already on the outputs
+  stand and issues nothing from cycle t+1. done is high in cycle t+1. An
+  abort while busy is low is ignored.
+- In a cycle without an operation, op_valid, op_write and op_compare are low,
+  and op_addr and op_tile keep the values of the last operation.
+
+Analyzer lane
+~~~~~~~~~~~~~
+
+Each tj_bira serves one lane on the tj_bira_if interface. The lane input is
+the cluster's lane register, so a failing word on resp_o in cycle t is on
+the lane input in cycle t+1.
+
+- Words are taken only between load and finish. A word in the cycle of load,
+  in the cycle of finish or in the cycle before load is dropped, and the
+  analyzer's checker flags it.
+- all_failed, suspect_rows, suspect_cols and uncovered include a word two
+  cycles after it is on the lane input.
+- result_valid is high for one cycle, exactly BIRA_RESULT_LAT = 3 cycles
+  after finish. repairable and repair are valid from that cycle and hold
+  until the next result. repair is zero when repairable is low.
+- suspect_rows, suspect_cols and uncovered clear on a load with load_verify
+  and are kept by a plain load.
+
+Scheduler and power
+-------------------
+
+START samples the phases, BUDGET and the ENABLE masks, clears every result to
+NOT_TESTED, and makes every enabled memory pending. An idle cluster with
+pending memories forms a group from its lowest pending memory and up to three
+more pending memories of the same type, in index order, within the launch
+policy's weight limit. A memory whose own weight exceeds the budget gets
+SKIPPED and is not launched.
+
+Active power is the sum of the weights of the running groups, where a group's
+weight is the sum of its members' weights. It is latched at launch and
+released when the group is done, so no later table write can change it. A
+group launches only when active power plus its weight stays within the
+budget, and an assertion checks active power against the budget every cycle.
+With DIAG set only one memory runs at a time in the whole system, so failing
+words reach the log in march order. The run is done when nothing is pending
+and every cluster is idle.
+
+POWER counts a group's weight from the cycle after its launch. The release
+passes through a register, so the weight leaves POWER two cycles after the
+cluster reports done. The late release can only delay a launch.
+
+Launch policy
+~~~~~~~~~~~~~
+
+The scheduler forms one group at a time for an idle cluster. The POLICY bits
+each switch part of the rule off, so the reset value 0 selects the full rule.
+
+========= ============= ======================================================
+Bit       Name          Effect when set
+========= ============= ======================================================
+[0]       FIRST_COME    Same as INDEX_ORDER, NO_SHARE and NO_NEED together
+[1]       NO_SHARE      No cap at the cluster's share of the budget
+[2]       NO_NEED       No raise to the size the cluster needs
+[3]       INDEX_ORDER   Lowest index first, after a skip, with no critical or
+                        full-group-time order
+========= ============= ======================================================
+
+With the full rule a group is formed in these steps.
+
+1. The scheduler scans every idle cluster with pending memories. A cluster
+   takes part only if the weight of its first pending memory fits in the
+   budget minus the active power, or alone exceeds the budget. Among those,
+   it picks first a cluster whose first pending memory is over the budget
+   (that memory gets SKIPPED and nothing launches), then a critical cluster,
+   then the cluster with the most full-group time left, then the lowest
+   index. A cluster is critical when its full-group time left plus one more
+   group of its first pending memory's type exceeds the remaining work
+   divided by the budget. If no cluster takes part, the scan repeats.
+2. The group size is capped at the cluster's share of the budget. The cap is
+   the largest size k, at least one, with k x weight x remaining work <=
+   budget x cluster work.
+3. The size is then raised to the smallest one that still lets the cluster
+   finish when the remaining work fills the budget, with its other types in
+   full groups (four if no size does).
+4. The group takes the cluster's lowest pending memories of the type of its
+   first pending memory. Their number is the larger of the sizes from steps
+   2 and 3, cut to the number of such memories pending and to what fits in
+   the budget minus the active power.
+
+Remaining work is the weight times time of every pending memory, plus an
+estimate of what the running groups still draw. Group times are estimated per
+type at START from the program. The estimate counts operations times words
+for each selected section, the spare-row pass over the spare rows, the pause
+counts and 32 cycles of overhead. Every share comparison is a product of
+16-bit mantissas, so a comparison within about 2^-14 of equality can go either
+way.
+
+With DIAG set a group holds one memory, and a launch waits until no group
+runs and no released power is still pending.
+
+Test time
+~~~~~~~~~
+
+The model's lower bound for a run does not depend on the scheduler. Each
+cluster's enabled memories are taken by type into full groups of up to four.
+A group's time T is the model's cycle count of its phases (operations plus
+pause cycles), and its weight is the sum of its members' weights. The bound
+is the larger of two figures:
+
+- the summed group time of the longest cluster
+- the sum over all groups of weight times T, divided by the budget.
+
+The run time is CYCLES,
+from START to done, and it must not exceed 1.15 times the bound. The
+scheduler's and cluster's own overhead counts against the margin.
+
+Three memory mixes are fixed for this target. Every memory is fault free, the
+run selects ARRAY only, and the array section is the March C- program (10N)
+with no pause. For a type of N words T is therefore 10N cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 50 30
+
+   * - Mix
+     - Budget
+     - Clusters
+     - Types
+   * - MIX_A
+     - 100
+     - Cluster 0 has four A, cluster 1 has four B
+     - A: 256 x 32, mux 4, weight 20. B: 256 x 32, mux 4, weight 30.
+   * - MIX_B
+     - 5
+     - Cluster 0 has sixteen S, cluster 1 has four L
+     - S: 256 x 16, mux 4, weight 1. L: 1,024 x 16, mux 4, weight 1.
+   * - MIX_C
+     - 60
+     - Cluster 0 has 8 X. Cluster 1 has 4 Y, then 4 Z. Cluster 2 has 8 Z.
+       Cluster 3 has 2 X, 2 Y, then 4 Z.
+     - X: 1,024 x 32, mux 4, weight 10. Y: 512 x 64, mux 8, weight 15.
+       Z: 2,048 x 16, mux 16, weight 8.
+
+From the formula, the bounds are 2T (5,120 cycles) for MIX_A, 6.4T (16,384
+cycles, with T of type S) for MIX_B and 68,437.3 cycles for MIX_C. MIX_A
+and MIX_B are the two shapes where first-come group forming misses the target
+(3T and 8T).
+
+
+Registers
+---------
+
+tj_regs is an APB4 slave on clk with 16-bit byte addresses. Every register is
+a 32-bit word. On writes, a byte of a RW field whose strobe is low keeps its
+value. PSTRB is ignored on reads, and PPROT is ignored. Bits not listed read
+zero and ignore writes.
+
+The TAP (not yet built) is a second requester on the same registers, with the
+same decode and the same error rules. Its writes always write the whole word.
+One access is served at a time. When both an APB access and a TAP access are
+waiting, APB goes first. The engine is idle for at least the cycle between two
+APB transfers, so a waiting TAP access is served after at most one APB
+transfer. Two accesses to one register have the outcome of their order of
+service.
+
+Every access has wait states, because decode, write and read data all start
+from flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Access
+     - Wait states
+   * - Any register not listed below
+     - 2
+   * - RESULT[c][m]
+     - 6
+   * - CHAIN_CTRL or CHAIN_DATA write
+     - 3, plus the cycles from the chain request to the chain controller's
+       acknowledge (see the next table)
+   * - Fuse or diagnosis register, unit present
+     - 3, plus the cycles from the request to the unit's answer
+   * - Refused access (PSLVERR)
+     - 2
+   * - Any access while a TAP access is being served
+     - The rest of that access in addition
+
+A chain write therefore has these wait states. n is the number of data bits
+the write shifts, which for UPDATE are the data bits still missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Chain command
+     - Wait states
+   * - OPEN
+     - N_MEMS + 25
+   * - OPEN_ALL or OPEN_NEW
+     - N_MEMS + 28
+   * - SHIFT (CHAIN_DATA write) with n >= 1
+     - n + 7
+   * - SHIFT with every data bit already in
+     - 6
+   * - UPDATE, marker found
+     - n + 11, or 10 with n = 0
+   * - UPDATE, marker not found
+     - n + 8, or 7 with n = 0
+   * - CLOSE, or SHIFT or UPDATE with no chain open
+     - 5
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 12 14 44
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x544A0100
+     - Identification
+   * - 0x0004
+     - BUILD
+     - RO
+     - from parameters
+     - [0] HAS_TAP, [1] HAS_FUSE, [2] HAS_DIAG, [12:8] N_CLUSTERS-1,
+       [20:16] N_MEMS-1
+   * - 0x0008
+     - CTRL
+     - RW, W1
+     - 0
+     - [0] START, [1] ABORT, [2] RELEASE (write 1, read 0), [8] SPARE,
+       [9] ARRAY, [10] REPAIR, [11] VERIFY, [12] DIAG (reads 0 without the
+       diagnosis log)
+   * - 0x000C
+     - STATUS
+     - RO
+     - 0
+     - [0] busy, [1] done since the last START, [2] error, [3] repair_done,
+       [4] boot busy, [5] fuse busy, [8] a memory is UNREPAIRABLE or
+       VERIFY_FAIL
+   * - 0x0010
+     - ERROR
+     - RO, write clears
+     - 0
+     - [3:0] first error code since the last clear
+   * - 0x0014
+     - IRQ_EN
+     - RW
+     - 0
+     - [0] done, [1] error, [2] repair_done
+   * - 0x0018
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Same bits as IRQ_EN
+   * - 0x001C
+     - BUDGET
+     - RW, locked
+     - 0
+     - [15:0] power budget
+   * - 0x0020
+     - POWER
+     - RO
+     - 0
+     - [15:0] active power, [31:16] peak since START
+   * - 0x0024
+     - CYCLES
+     - RO
+     - 0
+     - clk cycles of the last or current run
+   * - 0x0028
+     - SEC_SPARE
+     - RW, locked
+     - 0
+     - [4:0] first, [12:8] last
+   * - 0x002C
+     - SEC_ARRAY
+     - RW, locked
+     - 0
+     - [4:0] first, [12:8] last
+   * - 0x0030
+     - SEC_VERIFY
+     - RW, locked
+     - 0
+     - [4:0] first, [12:8] last
+   * - 0x0034
+     - POLICY
+     - RW, locked
+     - 0
+     - [0] FIRST_COME, [1] NO_SHARE, [2] NO_NEED, [3] INDEX_ORDER
+   * - 0x0040 + 4k
+     - BG_TILE[k]
+     - RW, locked
+     - 0
+     - Tile of background k (k = 0 to 7)
+   * - 0x0060 + 4k
+     - BG_FLAGS[k]
+     - RW, locked
+     - 0
+     - [0] invert on odd row, [1] invert on odd column
+   * - 0x0080 + 4e
+     - ELEM[e]
+     - RW, locked
+     - 0
+     - Element e (e = 0 to 31)
+   * - 0x0100 + 8t
+     - TYPE_GEOM[t]
+     - RW, locked
+     - TYPE_RESET
+     - Type t geometry (t = 0 to 15)
+   * - 0x0104 + 8t
+     - TYPE_AUX[t]
+     - RW, locked
+     - TYPE_RESET
+     - Type t row key and weight
+   * - 0x0200 + 4c
+     - ENABLE[c]
+     - RW
+     - every present memory
+     - Memory enable mask of cluster c, sampled at START
+   * - 0x0300
+     - CHAIN_CTRL
+     - RW
+     - 0
+     - Write [2:0] command, [12:8] cluster. Read [0] busy, [1] open,
+       [2] error, [12:8] cluster, [27:16] chain length in bits.
+   * - 0x0304
+     - CHAIN_DATA
+     - RW
+     - 0
+     - A write shifts data in, a read gives the bits shifted out
+   * - 0x0400 to 0x04FC
+     - fuse and boot
+     -
+     -
+     - Reserved for tj_fuse and tj_boot, not yet built
+   * - 0x0500 to 0x05FC
+     - diagnosis
+     -
+     -
+     - Reserved for tj_diag, not yet built
+   * - 0x1000 + 4(32c+m)
+     - RESULT[c][m]
+     - RO
+     - 0
+     - Result record of memory m of cluster c
+
+Control
+~~~~~~~
+
+START, ABORT and RELEASE act only when PSTRB[0] is set, and the phase bits
+[12:8] are written only when PSTRB[1] is set. A CTRL write with START starts
+a run with the phase bits as they stand after the write, which are those of
+the same write when PSTRB[1] is set. A phase write during a run is accepted
+and used from the next START. ABORT stops the run (see `Abort`_), and has no
+effect and no error while no run is busy. RELEASE sets repair_done in builds
+without fuses, where it stays set until reset, and has no effect in builds
+with fuses. The W1 bits read zero, and DIAG reads zero in a build without the
+diagnosis log. ENABLE bits of absent memories read zero and ignore writes.
+
+Note that a refused CTRL write has no effect at all. A write that sets START
+while a run is busy is refused, so ABORT, RELEASE and the phase bits of that
+write are dropped too. Software writes ABORT on its own.
+
+A run, a boot and a fuse operation are each busy from their start until they
+end. While any of them is busy the locked registers (BUDGET, SEC_SPARE,
+SEC_ARRAY, SEC_VERIFY, POLICY, BG_TILE, BG_FLAGS, ELEM, TYPE_GEOM and
+TYPE_AUX) refuse writes, so a run always uses the values it started with.
+ENABLE is not locked and a write to it takes effect at the next START.
+
+STATUS.done is set when a run ends and cleared by the next START.
+STATUS.error is high while ERROR is not zero. STATUS[8] is set when a memory
+of the current or last run gets UNREPAIRABLE or VERIFY_FAIL, and is cleared
+by the next START. Boot busy and fuse busy read zero in a build without
+fuses. CYCLES is cleared by START and counts the cycles in which
+STATUS.busy is high, stopping at 2^32 - 1, so after a run it holds the
+run's length.
+
+A write to ERROR with PSTRB[0] set clears it, whatever the data. IRQ_STATUS[0]
+is set when a run ends, [1] when an error code is recorded (even if ERROR
+already holds an earlier code), and [2] when repair_done rises. A write of 1
+with PSTRB[0] set clears a bit, and a bit set in the same cycle as the
+clear stays set. irq is a flop holding the OR of the IRQ_STATUS bits whose
+IRQ_EN bit is set, so it follows a status bit by one cycle.
+
+At START the registers check the configuration, and refuse the START with
+ERR_CONFIG if any of these holds:
+
+- a type used by a memory enabled in ENABLE is invalid (a field outside its
+  legal range in `Memory types`_)
+- a selected section has first above last, where a section is selected by
+  its phase bit (SPARE, ARRAY or VERIFY) as it stands after the write
+- an element inside a selected section is a march element with an operation
+  count of 0 or more than 6, or with bits [30:20] not zero
+- an element inside a selected section is a pause element with a count of 0
+
+Unused types, unselected sections and elements outside the selected sections
+are not checked. Note that the reset program is invalid (element 0 has an
+operation count of zero) and the reset budget is zero, so software must load
+both before the first run.
+
+PSLVERR
+~~~~~~~
+
+A refused access gets PSLVERR and has no effect, and a refused read returns
+zero. A TAP access gets its error flag in the same cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Case
+     - ERROR code
+   * - Address not in the map, including ENABLE of an absent cluster,
+       RESULT of an absent cluster or memory, and any address with
+       PADDR[1:0] not zero
+     - none
+   * - Write to a read-only register (ID, BUILD, STATUS, POWER, CYCLES,
+       RESULT)
+     - none
+   * - Write to a locked register while a run, boot or fuse operation is busy
+     - none
+   * - CHAIN_CTRL or CHAIN_DATA write while a run, boot or fuse operation is
+       busy
+     - none
+   * - CHAIN_CTRL write with command 6 or 7, or naming an absent cluster
+     - none
+   * - CTRL write with START while a run, boot or fuse operation is busy
+     - ERR_BUSY
+   * - CTRL write with START and an invalid configuration
+     - ERR_CONFIG
+   * - Write to a fuse or diagnosis register in a build without that unit
+     - ERR_NOT_BUILT
+
+A read of a left-out unit's registers returns zero without PSLVERR. Reads of
+CHAIN_CTRL and CHAIN_DATA are served during a run. The cluster selected for
+CHAIN_DATA is always present, because a CHAIN_CTRL write naming an absent
+cluster is refused.
+
+Error codes
+~~~~~~~~~~~
+
+==== ================ =========================================================
+Code Name             Cause
+==== ================ =========================================================
+0    ERR_NONE         No error since the last clear
+1    ERR_BUSY         START while a run, boot or fuse operation is busy
+2    ERR_CONFIG       Invalid type entry or march program at START
+3    ERR_CHAIN        Marker not found at the computed chain length
+4    ERR_FUSE_FULL    Fuse pass does not fit, or four passes already present
+5    ERR_FUSE_BIT     Fuse bit refused or read back wrong
+6    ERR_FUSE_CRC     Pass with a bad CRC found at boot
+7    ERR_NOT_BUILT    Write to a register of a unit the build leaves out
+==== ================ =========================================================
+
+ERROR keeps the first code recorded since it was last cleared, and later
+codes are dropped.
+
+
+Abort
+-----
+
+ABORT stops every running group at the next operation boundary. If the
+ABORT write completes (PREADY high) in cycle t, test operations continue on
+cl_cmd through cycle t+3 and none appears from cycle t+4 on. Management
+commands still waiting in the group are dropped. The collars' responses
+drain, every lane of the group gets MG_CLEAR_NEW and the verdict ABORTED,
+and the collars return to mission mode. No group launches after cycle t,
+and a group launched in cycle t is aborted at once. Enabled memories that
+were never launched are marked ABORTED. Memories that finished before the
+abort keep their verdicts.
+
+The abort reaches the groups one cycle after the write completes. A group
+that has already begun its end step (step 7 of `Group flow`_) finishes
+normally and keeps its verdicts. Because that point is not seen at the
+ports, a lane that finishes close to the abort may end with either verdict.
+
+
+Resets
+------
+
+clk reset
+~~~~~~~~~
+
+While rst_n is low:
+
+- pready is low, and a transfer in its access phase is not taken and has no
+  effect
+- every clk-domain unit returns to idle and the result table reads
+  NOT_TESTED
+- every collar holds func_busy_o high, drives its memory port idle and clears
+  its active and shadow registers and committed flags
+- cl_cmd, cl_chain_en, cl_chain_si, fuse_rd, fuse_pgm, repair_done and irq
+  are low
+- the registers return to their reset values
+
+Memory contents are not touched. A run, open chain access or fuse operation in
+progress is lost. The TAP keeps running on tck, and its requests wait (see
+`TAP`_).
+
+A transfer whose setup phase is in the first cycle after rst_n rises is
+served normally. In a build with fuses the boot loader starts at once, so
+START and writes to locked registers are refused until it ends. In a build
+without fuses nothing runs, and the collars stay busy until software loads
+the chains and writes CTRL.RELEASE.
+
+TAP reset
+~~~~~~~~~
+
+trst_n low, or the TAP entering Test-Logic-Reset, resets the TAP and its tck
+registers. tdo_en is low. A request already handed to the clk side completes
+there and its answer is dropped. clk-domain sequences, fuse program pulses
+among them, continue and keep their timing. Nothing in the clk domain is
+reset.
+
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - APB and TAP access to one register
+     - Served one at a time, APB first when both wait. The outcome is that of
+       the order of service.
+   * - Management command and test operation in one cycle
+     - Both are carried. The test operation uses the repair state from
+       before the command.
+   * - MG_READ and failing words from one collar
+     - Never issued together (see `Response bus`_)
+   * - START and ABORT in one write while a run is busy
+     - The whole write is refused (PSLVERR, ERR_BUSY), so the ABORT is lost
+   * - START and ABORT in one write while idle
+     - The run starts, and ABORT has no effect because no run was busy
+   * - START while a chain is open
+     - The run starts. It does not touch the shadow registers, and a later
+       UPDATE replaces its soft repairs.
+   * - CHAIN_CTRL or CHAIN_DATA write during a run, boot or fuse operation
+     - PSLVERR, no effect. Reads are served.
+   * - A locked register written during a run, boot or fuse operation
+     - PSLVERR, no effect. The run keeps the values it started with.
+   * - ENABLE written during a run
+     - Accepted, used at the next START
+   * - START during a boot or fuse operation
+     - PSLVERR, ERR_BUSY, nothing starts
+   * - ABORT when no run is busy
+     - No effect
+   * - ABORT and a lane finishing in one cycle
+     - Either verdict (see `Abort`_)
+   * - ERROR cleared in the cycle a new error is recorded
+     - Cannot happen in this build. Every code is recorded by the access
+       that causes it, ERR_CHAIN in the response cycle of the UPDATE, and
+       accesses are served one at a time. Should the two meet, a new code
+       is kept if ERROR is zero, and is lost to the clear otherwise.
+   * - IRQ_STATUS bit cleared in the cycle it is set
+     - The bit stays set
+   * - Chain UPDATE of a cluster and soft repairs of an earlier run
+     - The update replaces the active register, and every updated spare is
+       committed
+   * - Clusters that become idle together
+     - Groups are formed one at a time in the order of `Launch policy`_, and
+       the budget holds after every launch
+   * - RESULT read during a run
+     - The current record. A memory not finished yet reads NOT_TESTED.
+   * - CTRL.RELEASE during a run
+     - repair_done rises. Memories in a running group stay busy until their
+       group ends.
+
+
+TAP
+---
+
+*Not yet built.* The TAP implements the IEEE 1149.1 state machine with BYPASS,
+IDCODE and our own instructions. REGACC is a data register holding a read or
+write, a register address and data. Update-DR hands the access to tj_regs,
+which serves it like an APB access on whole words, with the same error cases.
+A later Capture-DR returns the read data and a done flag. NETWORK selects the
+IEEE 1687-style chain with one segment-insertion bit (SIB) per cluster. Behind
+each SIB is a segment that captures the cluster's status and verdict summary
+and updates its memory enable mask. Instruction codes, register lengths and
+IDCODE are *TBD (tj_tap)*.
+
+After a clk reset the clk side raises a reset flag toward the tck side. It
+accepts no TAP request until the tck side has dropped its pending request and
+acknowledged the flag. A TAP write that was in flight when clk was reset is
+therefore never replayed into the fresh registers.
+
+
+Fuse store and boot
+-------------------
+
+*Not yet built.* The eFuse array holds 4,096 bits and is read 32 bits at a
+time. fuse_rdata is valid four cycles after the fuse_rd strobe, and one read
+is outstanding at a time. A bit is programmed by holding fuse_pgm high with
+fuse_paddr stable for the programmed pulse width in cycles, and a read then
+verifies it. Only 1 bits are pulsed.
+
+Passes are packed from bit 0, at most four. A pass is a 32-bit header with
+the record count held three times (read by bitwise majority), then 24-bit
+records, then a CRC-16 of header and records. An all-zero header ends the
+list. A record holds a 10-bit memory number (cluster and index), one bit for
+row or column, a 2-bit spare index and an 11-bit row address or bit index.
+Within a pass records are in chain order, slot first and then cluster. The
+bit order of header and record fields and the CRC polynomial are *TBD
+(tj_fuse)*.
+
+A program pass runs as follows:
+
+1. Walk the headers to find the next free bit and the pass count. Four passes
+   already present is ERR_FUSE_FULL.
+2. MG_CAPTURE_NEW in every collar, then shift every chain behind the marker
+   in lockstep slot order and count the records.
+3. Refuse the pass before any bit is blown if a cluster's marker is not found
+   at its computed length (ERR_CHAIN), or if 32 + 24n + 16 bits do not fit in
+   what remains (ERR_FUSE_FULL). With n = 0 nothing is programmed.
+4. Program the header first. No record is blown unless the header reads back
+   with the intended majority count.
+5. Shift the chains again and program the records and the CRC. The marker is
+   checked again before the CRC. If it fails there, the complement of the CRC
+   is programmed so the pass cannot be valid, and ERR_CHAIN is recorded.
+6. A refused bit is reported with its address as ERR_FUSE_BIT, and
+   programming continues with the CRC of the intended data. The pass stays
+   invalid because CRC-16 detects any single-bit error, and the triple count
+   keeps later passes reachable.
+7. Before success or MG_COMMIT the whole pass is read back and compared bit
+   for bit, zeros included. A mismatch leaves the pass invalid (by the CRC
+   complement if that is still possible) and records ERR_FUSE_BIT.
+8. On success MG_COMMIT goes to every collar.
+
+The pulse timer and the whole sequence run on clk, so a TAP reset during a
+pulse does not shorten it.
+
+At boot tj_boot walks the passes and checks each CRC, skipping and counting
+bad passes (ERR_FUSE_CRC). It then reads the valid passes again as up to four
+streams and merges them by slot and cluster, the later pass winning where two
+name the same spare. Each slot is applied to a 66-bit buffer per cluster and
+shifted into all chains in parallel, where a cluster with a shorter segment
+idles. The marker is checked and every chain is updated. repair_done rises
+when the update is done, within 6,000 cycles of reset release for 1,024
+memories and 150 records. A reset during boot stops it, and boot restarts
+after the reset ends.
+
+
+Diagnosis log
+-------------
+
+*Not yet built.* tj_diag stores up to 512 raw failing words (memory number,
+phase, port address and failing-bit vector) at one word per cycle. Words that
+arrive when the log is full are counted exactly in an overflow counter.
+Software reads entries word by word over APB and clears the log. DIAG
+disables early exit in the array phase and makes the scheduler run one memory
+at a time. The register layout is *TBD (tj_diag)*.
