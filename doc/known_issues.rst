@@ -24,25 +24,57 @@ Features not built
 Checks not in CI yet
 --------------------
 
-- **Coverage.** Not in CI yet, because it is added once every unit runs at
-  the top level.
-- **Formal.** The proofs of analyzer soundness, the power budget and the
-  chain bit count are not in CI yet, for the same reason.
-- **Mutants.** The mutant table and its runs are not in CI yet.
-- **make synth and make pnr.** Not run yet, except where the measured
-  results of the README give a figure. The DR-6 timing of tj_cluster and
-  tj_bira has no result yet.
+- **Coverage.** Not collected yet. It joins CI once every unit runs at the
+  top level.
+- **Formal.** The proofs of analyzer soundness on an 8 x 8 array with two
+  spare rows and one spare column, of the power budget and of the chain bit
+  count are not written yet. The power budget and the chain length are
+  checked by concurrent assertions in every simulation, and tj_bira builds
+  the three-string instance that the proof will use.
+- **Mutants.** The rows of tj_bira, tj_march, tj_collar, tj_rchain, tj_regs
+  and tj_sched run in CI. The TAP, fuse controller, boot loader and
+  diagnosis log get their rows when they are built.
+- **make synth and make pnr.** Not written yet. Only tj_bira has been
+  synthesized and timed alone (``make synth-bira``), before placement. The
+  DR-6 timing of tj_cluster with its lane register has no result yet.
+- **Acceptance run.** CI runs six seeded chips per configuration. The
+  2,000-chip run against the exhaustive solver is ``make accept``, outside
+  CI because it takes about half an hour on eight cores.
+- **Full-size smoke run.** A 32 x 32 configuration exists, but its Verilator
+  build took over half an hour, so it is not run in CI.
+
+Weaknesses found by reasoning
+-----------------------------
+
+- **Scheduler backfill.** A memory whose weight is close to the budget can
+  wait a long time while lighter groups of other clusters keep taking the
+  free power. Nothing deadlocks, because those clusters run out of work, but
+  no bound on the wait is specified or tested.
+- **MIX_B margin.** Test time on MIX_B is 112.3% of the bound against a 115%
+  limit. A larger per-group overhead in the cluster or the scheduler would
+  break the target there first.
+- **TRST with TCK stopped.** Both sides of tj_handshake use synchronous
+  resets. A TRST while TCK is stopped does not reach the cell's TCK side, so
+  the TAP must present its reset there synchronously when it is built.
+- **March engine.** tj_march has its bound checker and the top-level
+  scoreboard, which compares every port operation with the model, but no
+  unit testbench of its own.
+- **Gaps between phases.** The number of idle cycles between sections and
+  phases on cl_cmd is not specified at the ports, so only the sequence
+  within a section is checked cycle by cycle.
 
 Architecture
 ------------
 
 - **Collars far from tj_top.** The command bus, the response buses and the
-  repair chain are registered only at their two ends. A collar placed far
-  from tj_top in the floorplan may not close timing at 400 MHz. The fix
-  needs pipeline stages on the cluster buses, which changes the fixed
-  latencies, so it waits for a reviewed architecture change.
+  repair chain are registered only at their two ends, and every memory's
+  158-wire response bus runs to tj_top. A collar placed far from tj_top may
+  not close timing at 400 MHz, and the response latency is fixed, so the
+  integrator cannot add stages. The fix (tj_cluster as its own block placed
+  among its memories, with narrow registered links to tj_top) changes the
+  architecture and waits for a reviewed change.
 
 Test failures
 -------------
 
-None are listed yet.
+None.
