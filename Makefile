@@ -21,7 +21,7 @@ RTL_F_full    := rtl/tj_full.f
 # collar geometries linted on their own: ADDR_BITS WIDTH LATENCY SPARE_ROWS SPARE_COLS
 COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1
 
-.PHONY: all lint elab test mutants ci clean synth-bira accept $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) lint-collar elab-collar
+.PHONY: all lint elab test mutants ci clean synth-bira accept full-count $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) lint-collar elab-collar
 
 all: lint elab test
 
@@ -81,3 +81,7 @@ synth-bira:
 # ACCEPTANCE (outside CI): 2,000 seeded chips on the small configuration
 accept:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests --suite accept --timeout 7200
+
+# FULL CLUSTER COUNT (outside CI): 32 clusters of two memories, a long compile
+full-count:
+	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests --suite full --filter top_wide --timeout 3600

@@ -77,4 +77,10 @@ Architecture
 Test failures
 -------------
 
-None.
+- **Mutant M12 survives.** The row sets the chain controller's open flag at
+  the start of an open instead of at its end. The flag is only visible in
+  CHAIN_CTRL, and the APB write that opens the chain holds the bus until the
+  open has finished, so no test can read the difference in a build without
+  the TAP. It is not waived, because two rows are waived already, and it
+  needs either a test through the TAP's register access or a proof of
+  equivalence with eqy.

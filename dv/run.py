@@ -151,12 +151,16 @@ def main():
         mutants = importlib.util.module_from_spec(spec)
         spec.loader.exec_module(mutants)
         rows = mutants.load_rows()
+        waived_file = ROOT / "dv" / "mutants" / "waived.list"
+        waived = {entry[0]: " ".join(entry[1:]) for entry in read_list(waived_file)} if waived_file.exists() else {}
         threads = 2
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:
             for row, outcome in pool.map(lambda r: mutants.run_row(r, build / "mutants", threads), rows):
                 log = build / "mutants" / row["id"] / "run.log"
-                print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}", flush=True)
-                results.append((f"mutant/{row['id']}", outcome == "killed", 0.0, log))
+                ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+                note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
+                print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}", flush=True)
+                results.append((f"mutant/{row['id']}", ok, 0.0, log))
 
     # SUMMARY
     passed = failed = unexpected = 0

@@ -57,11 +57,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--waived", default="", help="comma-separated ids waived with a reason in the table doc")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     rows = load_rows()
-    waived = set(filter(None, args.waived.split(",")))
+    waived_file = TABLE.parent / "waived.list"
+    waived = {line.split()[0] for line in waived_file.read_text().splitlines()
+              if line.strip() and not line.startswith("#")} if waived_file.exists() else set()
     workers = max(1, (subprocess.os.cpu_count() or 2) // args.jobs)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:

@@ -64,6 +64,33 @@ package tb_cfg_pkg;
     t[7] = entry(11, 24, 4, 1, 2, 2, 1, 'h011, 3);
     return t;
   endfunction
+`elsif TB_CONFIG_WIDE
+  localparam string CONFIG = "wide";
+  localparam bit IS_MIX = 0;
+  localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_A;
+  localparam int N_CLUSTERS = 32;
+  localparam int N_MEMS = 2;
+  function automatic logic [127:0] layout(int cluster);
+    case (cluster % 8)
+      0: return 128'h00;
+      1: return 128'h21;
+      2: return 128'h43;
+      3: return 128'h11;
+      4: return 128'h02;
+      5: return 128'h34;
+      6: return 128'h22;
+      default: return 128'h10;
+    endcase
+  endfunction
+  function automatic type_entry_t [TYPES-1:0] type_reset();
+    type_entry_t [TYPES-1:0] t = '0;
+    t[0] = entry(8, 16, 2, 1, 2, 1, 0, 'h15, 5);
+    t[1] = entry(8, 16, 2, 2, 4, 2, 1, 'h2a, 8);
+    t[2] = entry(8, 16, 2, 3, 1, 2, 0, 'h00, 6);
+    t[3] = entry(8, 16, 2, 2, 0, 0, 0, 'h00, 3);  // no spares
+    t[4] = entry(8, 24, 2, 3, 3, 1, 0, 'h05, 10);
+    return t;
+  endfunction
 `else
   localparam string CONFIG = "small";
   localparam bit IS_MIX = 0;

@@ -150,6 +150,12 @@ class test_power_parallel extends tb_test;
   virtual task body();
     int list[$];
     int budgets[$] = '{45, 30, 12, 4, 40};
+    int single;
+    bit reweigh_last = 1;
+    if ($value$plusargs("budget=%d", single)) begin
+      budgets = '{single};
+      reweigh_last = 0;
+    end
     for (int c = 0; c < N_CLUSTERS; c++)
       for (int m = 0; m < N_MEMS; m++)
         if (env.entry_of(tb_env::number(c, m)).addr_bits <= 11) list.push_back(tb_env::number(c, m));
@@ -160,7 +166,7 @@ class test_power_parallel extends tb_test;
     foreach (list[k]) if ($urandom_range(2) == 0) random_faults(list[k]);
 
     foreach (budgets[b]) begin
-      if (b == budgets.size() - 1) reweigh();
+      if (reweigh_last && b == budgets.size() - 1) reweigh();
       env.set_budget(budgets[b]);
       peak_seen = 0;
       samples = 0;
@@ -315,5 +321,29 @@ class test_corners extends tb_test;
       env.check(result.new_rows == new_rows && result.new_cols == new_cols,
                 $sformatf("memory %s: new rows %b columns %b, expected %b %b", tb_scoreboard::mem_name(num),
                           result.new_rows, result.new_cols, new_rows, new_cols));
+  endtask
+endclass
+
+// ARRAY PASS OF EVERY MEMORY
+class test_array_all extends tb_test;
+  virtual task body();
+    int budget = 1000;
+    int passing = 0;
+    void'($value$plusargs("budget=%d", budget));
+    standard_setup(budget);
+    env.clear_faults();
+
+    run_and_check(CTRL_ARRAY, 4_000_000);
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) begin
+        verdict_e expected = model.outcome[c][m].verdict;
+        mem_result_t seen;
+        env.read_result(tb_env::number(c, m), seen);
+        env.check(expected == VERDICT_PASS, $sformatf("memory %0d.%0d: model predicts %s for a fault-free array pass",
+                                                      c, m, expected.name()));
+        if (seen.verdict == VERDICT_PASS) passing++;
+      end
+    env.check(passing == N_CLUSTERS * N_MEMS, $sformatf("%0d of %0d memories PASS", passing, N_CLUSTERS * N_MEMS));
+    $display("[%0d] array_all: %0d clusters of %0d memories, %0d PASS", cycle, N_CLUSTERS, N_MEMS, passing);
   endtask
 endclass

@@ -11,6 +11,8 @@ package tb_tests_pkg;
 `include "tb_tests_review.svh"
 `include "tb_tests_timing.svh"
 `include "tb_tests_regs.svh"
+`include "tb_tests_chain.svh"
+`include "tb_tests_sched.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -87,6 +89,26 @@ package tb_tests_pkg;
         end
         "chain_mismatch": begin
           test_chain_mismatch t = new();
+          test = t;
+        end
+        "array_all": begin
+          test_array_all t = new();
+          test = t;
+        end
+        "time_bound": begin
+          test_time_bound t = new();
+          test = t;
+        end
+        "chain_capture": begin
+          test_chain_capture t = new();
+          test = t;
+        end
+        "chain_errors": begin
+          test_chain_errors t = new();
+          test = t;
+        end
+        "launch_order": begin
+          test_launch_order t = new();
           test = t;
         end
         default: test = null;

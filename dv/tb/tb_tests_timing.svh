@@ -324,3 +324,33 @@ class test_test_time extends tb_test;
                                                                MIX.name(), cycles, bound, ratio));
   endtask
 endclass
+
+// TEST TIME AGAINST THE MODEL BOUND OF THIS CONFIGURATION
+// Every memory runs March C- alone under the budget. The run can never beat the model's lower
+// bound, and it is held to the same 115% margin as the fixed mixes.
+class test_time_bound extends tb_test;
+  virtual task body();
+    longint bound;
+    bit [31:0] cycles;
+    real ratio;
+    int budget = 60;
+    int limit = 115;  // percent of the bound
+    void'($value$plusargs("budget=%d", budget));
+    void'($value$plusargs("limit=%d", limit));
+
+    env.load_program(tb_program::march_c_minus());
+    env.set_budget(budget);
+    env.clear_faults();
+    run_and_check(CTRL_ARRAY, 4_000_000);
+
+    bound = model.lower_bound_cycles(phase_sel(CTRL_ARRAY));
+    env.apb.read(REG_CYCLES, cycles);
+    ratio = real'(cycles) / real'(bound);
+    $display("[%0d] %s budget %0d: CYCLES %0d, model lower bound %0d, ratio %.3f (limit %0d%%)", cycle, CONFIG, budget,
+             cycles, bound, ratio, limit);
+    env.check(bound > 0, "model lower bound is zero");
+    env.check(longint'(cycles) >= bound, $sformatf("CYCLES %0d below the model lower bound %0d", cycles, bound));
+    env.check(longint'(cycles) * 100 <= bound * limit, $sformatf("CYCLES %0d above %0d%% of the bound %0d (%.3f)",
+                                                                 cycles, limit, bound, ratio));
+  endtask
+endclass
