@@ -38,10 +38,16 @@ Checks not in CI yet
   synthesized and timed alone (``make synth-bira``), before placement. The
   DR-6 timing of tj_cluster with its lane register has no result yet.
 - **Acceptance run.** CI runs six seeded chips per configuration. The
-  2,000-chip run against the exhaustive solver is ``make accept``, outside
-  CI because it takes about half an hour on eight cores.
-- **Full-size smoke run.** A 32 x 32 configuration exists, but its Verilator
-  build took over half an hour, so it is not run in CI.
+  2,000-chip run against the model and the solver is ``make accept``,
+  outside CI because it takes about 40 minutes on eight cores. Its last run
+  had no disagreement.
+- **Full cluster count.** The configuration of 32 clusters with two
+  memories each (``make full-count``) passes its six tests, but its
+  Verilator build takes 16 to 20 minutes, so it is not in CI.
+- **Full-size smoke run.** The 32 x 32 configuration builds in about 11
+  minutes with its checkers left out and C++ at -O0, but a fault-free run of
+  all 1,024 memories did not finish within 25 minutes of simulation, so the
+  full-size smoke run has not been done.
 
 Weaknesses found by reasoning
 -----------------------------

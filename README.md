@@ -77,7 +77,8 @@ make lint     # Verilator -Wall and slang on the reduced build and the collar
 make elab     # Yosys: no latch, loop, undriven or multiply driven net
 make test     # every unit and top-level test
 make mutants  # the mutant table, each row against its test
-make accept   # 2,000 seeded chips against the exhaustive solver (outside CI, about half an hour)
+make accept   # 2,000 seeded chips against the model and the solver (outside CI, about 40 minutes)
+make full-count  # 32 clusters of two memories (outside CI, its build takes about 20 minutes)
 ```
 
 CI runs `bash .ci/run`, which checks the tools and calls `make ci` (lint, elaboration, tests and
@@ -113,7 +114,8 @@ the reset excluded, so it is an early figure and not a sign-off result.
 | Test time, MIX_B | at most 115% of the model's bound | 112.3% (18,405 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.5% (72,175 against 68,438 cycles) | `make test` (test_time) |
 | tj_bira setup slack at 400 MHz, ASAP7 slow corner | no negative slack | +884 ps before placement | `make synth-bira` |
-| Verdicts against the exhaustive solver | every memory agrees | see `doc/known_issues.rst` for the 2,000-chip run | `make accept` |
+| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements | `make accept` |
+| Full cluster count, 32 clusters of two memories | every test passes | 6 of 6 pass (run one by one with the target's build flags; the target has not been run end to end) | `make full-count` |
 | Timing of the full design at 400 MHz | no negative slack | not run | `make synth` (not written yet) |
 | Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
 | Boot to repair-done, 1,024 memories, 150 records | at most 6,000 cycles | not built | |
