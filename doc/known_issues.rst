@@ -49,6 +49,10 @@ Checks not in CI yet
   all 1,024 memories did not finish within 25 minutes of simulation, so the
   full-size smoke run has not been done.
 
+- **CI time.** A full ``make ci`` took 25 minutes on eight cores against an
+  aim of ten, because every mutant row rebuilds its testbench. Lint,
+  elaboration and the tests alone took about ten.
+
 Weaknesses found by reasoning
 -----------------------------
 
