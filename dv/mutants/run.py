@@ -1,8 +1,5 @@
-#!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the source and run the test that should catch it."""
+"""Apply one mutant of the table to a copy of the source and run the test that should catch it."""
 
-import argparse
-import concurrent.futures
 import shutil
 import subprocess
 import sys
@@ -51,29 +48,3 @@ def load_rows():
     header, *body = TABLE.read_text().splitlines()
     names = header.split("\t")
     return [dict(zip(names, line.split("\t"))) for line in body if line.strip()]
-
-
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=2)
-    args = parser.parse_args()
-    build = (ROOT / args.build).resolve()
-    rows = load_rows()
-    waived_file = TABLE.parent / "waived.list"
-    waived = {line.split()[0] for line in waived_file.read_text().splitlines()
-              if line.strip() and not line.startswith("#")} if waived_file.exists() else set()
-    workers = max(1, (subprocess.os.cpu_count() or 2) // args.jobs)
-    passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, build, args.jobs), rows):
-            ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
-            passed += ok
-            failed += not ok
-            print(f"{row['id']} {row['unit']:8} {outcome:15} {row['test']}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not rows else 0
-
-
-if __name__ == "__main__":
-    sys.exit(main())
