@@ -5,9 +5,12 @@ Trujillo-BISR tests and repairs up to 1,024 embedded SRAMs, grouped in up to
 32 clusters of up to 32 memories. Every memory has up to four spare rows and
 two spare columns. A spare column is a spare bit-slice, so it replaces one
 data bit in every word. Each memory gets a collar (tj_collar) that is placed
-next to it, outside tj_top. Inside tj_top sit the registers (tj_regs), the
-scheduler (tj_sched) and one controller per cluster (tj_cluster) with a march
-engine, four analyzers and the repair chain controller.
+next to it. The collars of a cluster connect to that cluster's controller
+(tj_cluster), which is its own block placed among its memories with a march
+engine, four analyzers and the repair chain counter. The clusters reach the
+hub (tj_top) over narrow registered links. The hub holds the registers
+(tj_regs), the scheduler (tj_sched), one link port per cluster and the
+optional TAP, fuse controller, boot loader and diagnosis log.
 
 A run tests groups of up to four memories of one type in lockstep. It tests
 the spares, marches the array, analyzes the failing words in hardware, writes
@@ -16,7 +19,8 @@ and loaded over the repair chain. In builds with the fuse option they are also
 recorded in a 4,096-bit eFuse store and loaded back at every power-on.
 
 This note is what we verify against. It covers what is seen at the ports of
-tj_top and tj_collar and at the registers, and the rules behind them.
+tj_top, tj_cluster and tj_collar, on the links and at the registers, and the
+rules behind them.
 
 .. note::
 
@@ -244,51 +248,352 @@ hold while rst_n (or trst_n for the TAP) is low. CMD_W is 99 and RESP_W is 159.
      - clk
      - 0
      - OR of IRQ_STATUS and IRQ_EN, level
-   * - cl_cmd
+   * - link_dn_valid
      - out
-     - N_CLUSTERS x CMD_W
+     - N_CLUSTERS x 2
      - clk
      - 0
-     - Command bus of each cluster, driven from a flop
-   * - cl_resp
-     - in
-     - N_CLUSTERS*N_MEMS x RESP_W
+     - Downstream valid bits of cluster c: [0] a message beat, [1] a chain
+       shift
+   * - link_dn_data
+     - out
+     - N_CLUSTERS x 41
      - clk
      -
-     - Response bus of memory m of cluster c at index c*N_MEMS+m
-   * - cl_chain_en
-     - out
-     - N_CLUSTERS
-     - clk
-     - 0
-     - Repair chain shift enable of each cluster
-   * - cl_chain_si
-     - out
-     - N_CLUSTERS
-     - clk
-     - 0
-     - Repair chain data into collar 0
-   * - cl_chain_so
+     - Downstream data of cluster c: [39:0] the beat, [40] the chain bit
+   * - link_up_valid
      - in
-     - N_CLUSTERS
+     - N_CLUSTERS x 2
      - clk
      -
-     - Repair chain data out of collar N_MEMS-1
+     - Upstream valid bits of cluster c: [0] a message beat, [1] a chain
+       bit that left the chain
+   * - link_up_data
+     - in
+     - N_CLUSTERS x 41
+     - clk
+     -
+     - Upstream data of cluster c: [39:0] the beat, [40] the chain bit
+
+Every link output is driven from a flop, and every link input goes to a
+flop before any logic, so each port has a whole cycle of wire outside the
+block only through tj_link_pipe stages.
 
 Integration
 ~~~~~~~~~~~
 
-The integrator places one collar per memory and connects it as follows:
+The testbench connects the blocks the way an integrator does:
 
-- cl_cmd[c] goes to cmd_i of every collar of cluster c, and resp_o of collar m
-  goes to cl_resp[c*N_MEMS+m].
-- The chain runs from cl_chain_si[c] into collar 0, from chain_so_o of collar
-  m into chain_si_i of collar m+1, and from collar N_MEMS-1 into
-  cl_chain_so[c]. cl_chain_en[c] goes to every collar of cluster c.
-- repair_done goes to repair_done_i of every collar.
+- Each link direction of cluster c runs through one tj_link_pipe with
+  VALID_W = 2 and DATA_W = 41: link_dn_valid[c] and link_dn_data[c] to the
+  cluster's dn_valid_i and dn_data_i, and the cluster's up_valid_o and
+  up_data_o to link_up_valid[c] and link_up_data[c]. STAGES may be 0 to 4
+  in each direction and may differ between links and directions.
+- tj_cluster c has N_MEMS set to the number of its memories. It has no
+  other parameter, so one compiled cluster serves every position.
+- cmd_o of the cluster goes to cmd_i of every collar of the cluster, and
+  resp_o of collar m goes to resp_i[m].
+- The chain runs from the cluster's chain_si_o into collar 0, from
+  chain_so_o of collar m into chain_si_i of collar m+1, and from collar
+  N_MEMS-1 into the cluster's chain_so_i. chain_en_o and repair_done_o go
+  to every collar of the cluster.
 - Collar m of cluster c gets MEM_INDEX = m, and its geometry parameters must
-  match the type entry of that memory. A mismatch shows up as a chain error
-  (see `Repair chain`_).
+  match the type entry of that memory (TYPE_MAP). A mismatch shows up as a
+  chain error (see `Repair chain`_).
+- A cluster and its collars share one reset. The hub, each cluster and each
+  link pipe may take rst_n through their own pipelines, so they can enter
+  and leave reset a few cycles apart in either order (see `Link start and
+  resets`_).
+
+
+tj_cluster
+----------
+
+tj_cluster is the controller of one cluster, placed among its memories. It
+holds the cluster's link port, its copy of the march program, the group
+sequencer, the march engine, four analyzers, the registered lane mux, the
+result latches and the repair chain counter. Memory types, the type table
+and the cluster's index stay in the hub. What the cluster needs of them
+arrives over the link: the running group's type entry with each launch, and
+the chain length with each chain open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Parameter
+     - Range
+     - Meaning
+   * - N_MEMS
+     - 1 to 32
+     - Memories of this cluster
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 16 10 50
+
+   * - Port
+     - Dir
+     - Width
+     - Reset
+     - Description
+   * - clk, rst_n
+     - in
+     - 1 each
+     -
+     - Clock and the cluster's reset (shared with its collars)
+   * - dn_valid_i, dn_data_i
+     - in
+     - 2, 41
+     -
+     - Downstream half of the link, as link_dn_valid and link_dn_data
+   * - up_valid_o, up_data_o
+     - out
+     - 2, 41
+     - 0
+     - Upstream half of the link, as link_up_valid and link_up_data
+   * - cmd_o
+     - out
+     - CMD_W
+     - 0
+     - Command bus to every collar, driven from a flop
+   * - resp_i
+     - in
+     - N_MEMS x RESP_W
+     -
+     - Response bus of collar m at index m
+   * - chain_en_o
+     - out
+     - 1
+     - 0
+     - Repair chain shift enable to every collar
+   * - chain_si_o
+     - out
+     - 1
+     - 0
+     - Repair chain data into collar 0
+   * - chain_so_i
+     - in
+     - 1
+     -
+     - Repair chain data out of collar N_MEMS-1
+   * - repair_done_o
+     - out
+     - 1
+     - 0
+     - Repair-done to every collar. Set by DN_RELEASE, cleared only by the
+       cluster's reset.
+
+
+Hub-cluster link
+----------------
+
+Each cluster talks to the hub over one link. In each direction a link
+carries, every cycle, at most one message beat (40 bits) and at most one
+chain bit. Both ends take a beat and a chain bit every cycle, so there is no
+backpressure, and the stages between them are plain flops. Nothing depends
+on the number of stages: every request that needs an answer waits for its
+answer message, chain bits carry their own valid, and the cluster checks its
+chain marker itself.
+
+Beats and messages
+~~~~~~~~~~~~~~~~~~
+
+A message is one or more beats in consecutive cycles. A beat
+(tj_pkg::link_beat_t) is laid out as follows.
+
+=========== =========== =======================================================
+Bits        Beat        Meaning
+=========== =========== =======================================================
+[39]        every       first: 1 on the first beat of a message, 0 on later
+                        beats
+[38:34]     first       Opcode (tj_pkg::down_op_e or up_op_e)
+[33:0]      first       Payload bits [33:0]
+[38:0]      beat k >= 1 Payload bits [34+39(k-1) +: 39]
+=========== =========== =======================================================
+
+Payload bits above a message's payload width are zero. The payload of each
+message is the packed struct named in the tables below, with bit 0 of the
+struct as payload bit 0. Every message of one opcode has the same number of
+beats. Beats of two messages never interleave in one direction.
+
+A receiver that sees a first beat while it still expects later beats of a
+message drops the unfinished message. A later beat that arrives with no
+message open is dropped. Either case is a fault (see `Faults`_).
+
+Downstream messages
+~~~~~~~~~~~~~~~~~~~
+
+=========== ==== ===== ============== ==========================================
+Message     Op   Beats Payload        Meaning
+=========== ==== ===== ============== ==========================================
+DN_SYNC     1    1     dn_sync_t      Start of the link, with an epoch number
+DN_ELEM     2    2     dn_elem_t      One program element
+DN_BG       3    2     dn_bg_t        One background (tile and flags)
+DN_SECTIONS 4    1     dn_sections_t  The three section ranges
+DN_LAUNCH   5    2     dn_launch_t    Start a group: lanes, phases, type entry
+DN_ABORT    6    1     none           Abort the running group
+DN_CLEAR    7    1     none           Every result to NOT_TESTED
+DN_MARK     8    1     dn_mark_t      Write a verdict without a group
+DN_RESULT   9    1     dn_result_t    Read one memory's result
+DN_CHAIN    10   1     dn_chain_t     Chain command (link_chain_e)
+DN_RELEASE  11   1     none           Set repair_done_o
+=========== ==== ===== ============== ==========================================
+
+Upstream messages
+~~~~~~~~~~~~~~~~~
+
+=========== ==== ===== ============== ==========================================
+Message     Op   Beats Payload        Meaning
+=========== ==== ===== ============== ==========================================
+UP_HELLO    17   1     none           Out of reset, waiting for DN_SYNC
+UP_READY    18   1     up_ready_t     Answer to DN_SYNC, with its epoch
+UP_DONE     19   1     up_done_t      Group finished, verdict of each lane
+UP_RESULT   20   1     up_result_t    Answer to DN_RESULT
+UP_CHAIN    21   1     up_chain_t     Answer to DN_CHAIN
+UP_DIAG     22   5     up_diag_t      One failing word for the log
+UP_FAULT    23   1     up_fault_t     The cluster saw a fault
+=========== ==== ===== ============== ==========================================
+
+Requests and answers
+~~~~~~~~~~~~~~~~~~~~
+
+The hub has at most one launch, one chain command and one result read
+outstanding per cluster, and never sends a second of a kind before the first
+is answered. UP_DONE answers DN_LAUNCH, UP_CHAIN answers DN_CHAIN and
+UP_RESULT answers DN_RESULT. Answers of different kinds can come back in any
+order. Program messages, DN_CLEAR, DN_MARK, DN_ABORT and DN_RELEASE have no
+answer.
+
+Power is reserved in the hub from the cycle DN_LAUNCH leaves the hub until
+the cycle its UP_DONE arrives, so power at the memories stays inside the
+reservation at any stage count. The cluster runs test operations for a
+group only between the arrival of its DN_LAUNCH and the departure of its
+UP_DONE.
+
+Program copy
+~~~~~~~~~~~~
+
+Every cluster keeps its own copy of the 32 elements, eight backgrounds and
+three section ranges. The hub sends an element, background or the section
+ranges after each register write that changes them, and the whole program
+after every DN_SYNC that completes. A launch to a cluster waits until every
+change has been sent to it, so the cluster's copy equals the hub's before
+any launch. The program is locked during a run, so the copies cannot change
+while groups run.
+
+Chain stream
+~~~~~~~~~~~~
+
+A downstream chain shift (link_dn_valid[1]) carries one bit into the
+cluster's chain. The cluster shifts its chain one place for each shift, in
+order, and sends the bit that left the chain upstream with link_up_valid[1]
+set. Upstream chain bits come in the order of the shifts. The hub schedules
+every shift, and the cluster only executes and counts them. Shifts are
+dropped while the cluster is not synchronized.
+
+A chain is open between an OPEN command and its UPDATE or CLOSE. The
+cluster answers an OPEN only when its capture has settled in the shadow
+registers, and the hub sends no shift between an OPEN and its answer. The
+cluster counts the shifts from the OPEN. Out-stream bits 0 to L-1 are the
+old contents and bits L to L+15 must equal the marker, where L is the length
+carried by the OPEN. LCH_UPDATE is answered with marker_ok = 1, and every
+collar gets MG_UPDATE, only if exactly L+16 shifts have been made since the
+OPEN and the last 16 bits out were the marker. Otherwise no collar updates.
+An UPDATE or CLOSE with no chain open, and any chain command while a group
+runs, are answered with refused = 1. LCH_COMMIT sends MG_COMMIT to every
+collar and needs no open chain.
+
+Link start and resets
+~~~~~~~~~~~~~~~~~~~~~
+
+The hub link port of each cluster and the cluster's own port synchronize
+after every reset of either side.
+
+Hub side, per cluster:
+
+1. After its reset the port drops every upstream beat for LINK_DRAIN (32)
+   cycles and sends nothing but chain-idle.
+2. It then sends DN_SYNC with an epoch, starting at 0, and waits up to
+   LINK_RETRY (64) cycles for UP_READY with that epoch. Every other upstream
+   message is dropped meanwhile. Without an answer it adds one to the epoch
+   and sends DN_SYNC again, for as long as it takes.
+3. With the matching UP_READY the link is ready. The port marks the whole
+   program for sending, and only then takes launches, chain commands and
+   result reads for that cluster.
+4. UP_HELLO on a ready link means the cluster was reset. The port answers
+   what was outstanding as if the cluster had refused it: a launched group
+   completes with every lane ABORTED (its power is released), a chain
+   command gets refused, and a result read gets refused. It records a fault
+   and goes back to step 2 with the next epoch.
+
+Cluster side:
+
+1. After its reset the cluster ignores every downstream beat and shift
+   except DN_SYNC, and sends UP_HELLO at once and then every LINK_HELLO
+   (16) cycles.
+2. On DN_SYNC, in any state, it drops a message it was assembling, aborts a
+   running group as DN_ABORT does, and closes an open chain without update.
+   Once the group sequencer and the chain are idle it answers UP_READY with
+   the epoch of that DN_SYNC.
+3. From then on it takes messages as the tables above describe. Its result
+   latches, program copy and repair_done_o are kept through a DN_SYNC.
+
+While a cluster's link is not ready, the hub refuses every request for it
+without waiting: a CHAIN_CTRL or CHAIN_DATA access and a RESULT read get
+PSLVERR and ERR_LINK, START gets PSLVERR and ERR_LINK when any present
+cluster is not ready, and the boot loader waits until every cluster is
+ready. A cluster reset alone clears that cluster's repairs. The hub records
+ERR_LINK when it sees UP_HELLO on a ready link, and software must reload
+the cluster.
+
+Faults
+~~~~~~
+
+A message that a state does not expect is never dropped silently.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - What happens
+   * - Cluster: unknown opcode, cut-off message, later beat with no message
+       open
+     - Dropped, UP_FAULT with the reason
+   * - Cluster: DN_LAUNCH while a group runs or a chain is open
+     - UP_FAULT, and UP_DONE with every lane ABORTED so the hub never waits
+   * - Cluster: DN_ELEM, DN_BG or DN_SECTIONS while a group runs
+     - Ignored, UP_FAULT
+   * - Cluster: DN_ABORT with no group running
+     - Ignored without a fault, because an abort can cross UP_DONE
+   * - Hub: UP_DONE, UP_RESULT or UP_CHAIN with nothing of its kind
+       outstanding, UP_READY on a ready link, unknown opcode, cut-off
+       message
+     - Dropped, fault flag of that cluster set, ERR_LINK recorded
+   * - Hub: UP_FAULT
+     - Fault flag of that cluster set, ERR_LINK recorded
+
+Cluster status
+~~~~~~~~~~~~~~
+
+The hub keeps a 16-bit status per cluster (tj_pkg::net_status_t), which the
+TAP's segment network captures and LINK_STATUS reads.
+
+======= ================ =====================================================
+Bits    Field            Meaning
+======= ================ =====================================================
+[0]     ready            Link up
+[1]     running          A group is launched and not done
+[2]     fault            A fault or a lost link since reset
+[3]     chain_error      The last UPDATE did not find its marker
+[4]     any_repaired     A memory got REPAIRED since START
+[5]     any_unrepairable A memory got UNREPAIRABLE since START
+[6]     any_verify_fail  A memory got VERIFY_FAIL since START
+[7]     any_other        A memory got SKIPPED or ABORTED since START
+[13:8]  finished         Memories with a verdict since START
+[15:14] zero
+======= ================ =====================================================
 
 
 tj_collar

@@ -81,10 +81,14 @@ package tj_pkg;
     return entry.addr_bits - 4'(entry.col_bits);
   endfunction
 
+  // A memory with no spares keeps a one-bit pad segment, so every collar's
+  // chain output is a flop.
   function automatic logic [SEG_LEN_W-1:0] seg_len_of(type_entry_t entry);
     logic [SEG_LEN_W-1:0] row_entry;
+    logic [SEG_LEN_W-1:0] length;
     row_entry = SEG_LEN_W'(row_bits_of(entry)) + SEG_LEN_W'(1);
-    return SEG_LEN_W'(entry.spare_rows) * row_entry + SEG_LEN_W'(entry.spare_cols) * SEG_LEN_W'(COL_ENTRY_W);
+    length = SEG_LEN_W'(entry.spare_rows) * row_entry + SEG_LEN_W'(entry.spare_cols) * SEG_LEN_W'(COL_ENTRY_W);
+    return length == '0 ? SEG_LEN_W'(1) : length;
   endfunction
 
   function automatic logic type_entry_valid(type_entry_t entry);
@@ -255,7 +259,169 @@ package tj_pkg;
     ERR_FUSE_FULL  = 4'd4,
     ERR_FUSE_BIT   = 4'd5,
     ERR_FUSE_CRC   = 4'd6,
-    ERR_NOT_BUILT  = 4'd7
+    ERR_NOT_BUILT  = 4'd7,
+    ERR_LINK       = 4'd8   // request to a cluster whose link is not ready, or a link fault
   } error_e;
+
+  // HUB-CLUSTER LINK
+  // One beat per cycle and direction, no backpressure. A message is one or
+  // more beats in consecutive cycles. Its first beat has first = 1 and the
+  // opcode in data[38:34]. Payload bits [33:0] ride in the first beat and
+  // payload bits [34+39(k-1) +: 39] in beat k.
+  localparam int LINK_W = 40;
+  localparam int LINK_DATA_W = LINK_W - 1;
+  localparam int LINK_OP_W = 5;
+  localparam int LINK_HEAD_W = LINK_DATA_W - LINK_OP_W;  // payload bits in the first beat
+  localparam int LINK_BODY_W = LINK_DATA_W;  // payload bits in every later beat
+  localparam int LINK_MAX_BEATS = 5;
+  localparam int LINK_PAYLOAD_W = LINK_HEAD_W + (LINK_MAX_BEATS - 1) * LINK_BODY_W;
+  localparam int LINK_STAGES_MAX = 4;
+  localparam int EPOCH_W = 8;
+
+  // hub link port timing, in clk cycles
+  localparam int LINK_DRAIN = 32;  // after reset, upstream beats dropped before the first SYNC
+  localparam int LINK_RETRY = 64;  // SYNC repeated with a new epoch when no READY came back
+  localparam int LINK_HELLO = 16;  // period of HELLO from a cluster waiting for SYNC
+
+  typedef struct packed {
+    logic                   first;
+    logic [LINK_DATA_W-1:0] data;
+  } link_beat_t;
+
+  typedef enum logic [LINK_OP_W-1:0] {
+    DN_SYNC     = 5'd1,   // 1 beat
+    DN_ELEM     = 5'd2,   // 2 beats, program element
+    DN_BG       = 5'd3,   // 2 beats, background
+    DN_SECTIONS = 5'd4,   // 1 beat, three section ranges
+    DN_LAUNCH   = 5'd5,   // 2 beats
+    DN_ABORT    = 5'd6,   // 1 beat
+    DN_CLEAR    = 5'd7,   // 1 beat, every result to NOT_TESTED
+    DN_MARK     = 5'd8,   // 1 beat, verdict without a group
+    DN_RESULT   = 5'd9,   // 1 beat, result read request
+    DN_CHAIN    = 5'd10,  // 1 beat, chain command
+    DN_RELEASE  = 5'd11   // 1 beat, repair-done to the collars
+  } down_op_e;
+
+  typedef enum logic [LINK_OP_W-1:0] {
+    UP_HELLO  = 5'd17,  // 1 beat, out of reset and waiting for SYNC
+    UP_READY  = 5'd18,  // 1 beat, answer to SYNC
+    UP_DONE   = 5'd19,  // 1 beat, group completion
+    UP_RESULT = 5'd20,  // 1 beat, answer to DN_RESULT
+    UP_CHAIN  = 5'd21,  // 1 beat, answer to DN_CHAIN
+    UP_DIAG   = 5'd22,  // 5 beats, one failing word
+    UP_FAULT  = 5'd23   // 1 beat, unexpected or malformed downstream message
+  } up_op_e;
+
+  // Chain commands on the link. The cluster answers every one with UP_CHAIN.
+  typedef enum logic [2:0] {
+    LCH_OPEN_ALL = 3'd0,  // MG_CAPTURE_ALL, then count shifts from zero
+    LCH_OPEN_NEW = 3'd1,  // MG_CAPTURE_NEW, then count shifts from zero
+    LCH_OPEN     = 3'd2,  // no capture, count shifts from zero
+    LCH_UPDATE   = 3'd3,  // check the marker, MG_UPDATE if found, close
+    LCH_CLOSE    = 3'd4,  // close without update
+    LCH_COMMIT   = 3'd5   // MG_COMMIT to every collar
+  } link_chain_e;
+
+  // downstream payloads
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+  } dn_sync_t;
+
+  typedef struct packed {
+    march_elem_t       elem;
+    logic [ELEM_W-1:0] index;
+  } dn_elem_t;
+
+  typedef struct packed {
+    background_t     bg;
+    logic [BG_W-1:0] index;
+  } dn_bg_t;
+
+  typedef struct packed {
+    section_t [2:0] section;  // indexed by section_e
+  } dn_sections_t;
+
+  typedef struct packed {
+    type_entry_t                     entry;
+    phase_sel_t                      phases;
+    logic [LANES-1:0][MEM_IDX_W-1:0] lane_mem;
+    logic [LANES-1:0]                lane_valid;
+  } dn_launch_t;
+
+  typedef struct packed {
+    verdict_e          verdict;
+    logic [MEM_IDX_W-1:0] mem;
+  } dn_mark_t;
+
+  typedef struct packed {
+    logic [MEM_IDX_W-1:0] mem;
+  } dn_result_t;
+
+  typedef struct packed {
+    logic [CHAIN_LEN_W-1:0] length;  // data bits behind the marker, for the OPEN commands
+    link_chain_e            cmd;
+  } dn_chain_t;
+
+  // upstream payloads
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+  } up_ready_t;
+
+  typedef struct packed {
+    verdict_e [LANES-1:0] verdict;
+  } up_done_t;
+
+  typedef struct packed {
+    mem_result_t          result;
+    logic [MEM_IDX_W-1:0] mem;
+  } up_result_t;
+
+  typedef struct packed {
+    logic        marker_ok;  // LCH_UPDATE: marker found exactly after the length
+    logic        refused;  // command not taken (no chain open, or a group running)
+    link_chain_e cmd;
+  } up_chain_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0]    vec;
+    logic [ADDR_W-1:0]    addr;
+    section_e             phase;
+    logic [MEM_IDX_W-1:0] mem;
+  } up_diag_t;
+
+  typedef struct packed {
+    logic [2:0]           reason;  // see link_fault_e
+    logic [LINK_OP_W-1:0] op;
+  } up_fault_t;
+
+  typedef enum logic [2:0] {
+    FAULT_OPCODE    = 3'd1,  // opcode not defined in this direction
+    FAULT_SHORT     = 3'd2,  // message cut off by a new first beat
+    FAULT_ORPHAN    = 3'd3,  // later beat with no message open
+    FAULT_UNEXPECTED = 3'd4  // message the cluster's state does not take
+  } link_fault_e;
+
+  // status of one cluster, kept by its hub link port
+  typedef struct packed {
+    logic [1:0] zero;
+    logic [5:0] finished;  // memories with a verdict since the last clear
+    logic       any_other;  // a memory SKIPPED or ABORTED
+    logic       any_verify_fail;
+    logic       any_unrepairable;
+    logic       any_repaired;
+    logic       chain_error;  // last UPDATE did not find its marker
+    logic       fault;  // unexpected message or lost link since reset
+    logic       running;  // a group is launched and not done
+    logic       ready;  // link up
+  } net_status_t;
+
+  localparam int NET_STATUS_W = $bits(net_status_t);
+
+  localparam int DN_LAUNCH_W = $bits(dn_launch_t);
+  localparam int UP_DIAG_W = $bits(up_diag_t);
+
+  function automatic int link_beats(int payload_bits);
+    return payload_bits <= LINK_HEAD_W ? 1 : 1 + (payload_bits - LINK_HEAD_W + LINK_BODY_W - 1) / LINK_BODY_W;
+  endfunction
 
 endpackage
