@@ -2037,64 +2037,223 @@ therefore never replayed into the fresh registers.
 Fuse store and boot
 -------------------
 
-*Not yet built.* The eFuse array holds 4,096 bits and is read 32 bits at a
-time. fuse_rdata is valid four cycles after the fuse_rd strobe, and one read
-is outstanding at a time. A bit is programmed by holding fuse_pgm high with
-fuse_paddr stable for the programmed pulse width in cycles, and a read then
-verifies it. Only 1 bits are pulsed.
+The eFuse array holds 4,096 bits and is read 32 bits at a time. fuse_rdata
+is valid four cycles after the fuse_rd strobe, and one read is outstanding at
+a time. Fuse word w holds bits 32w to 32w+31, with bit 32w+i in
+fuse_rdata[i]. A bit is programmed by holding fuse_pgm high with fuse_paddr
+stable for the programmed pulse width in cycles, and a read then verifies it.
+Only 1 bits are pulsed.
 
-Passes are packed from bit 0, at most four. A pass is a 32-bit header with
-the record count held three times (read by bitwise majority), then 24-bit
-records, then a CRC-16 of header and records. An all-zero header ends the
-list. A record holds a 10-bit memory number (cluster and index), one bit for
-row or column, a 2-bit spare index and an 11-bit row address or bit index.
-Within a pass records are in chain order, slot first and then cluster. The
-bit order of header and record fields and the CRC polynomial are *TBD
-(tj_fuse)*.
+Pass format
+~~~~~~~~~~~
 
-A program pass runs as follows:
+Passes are packed from bit 0, at most four, each starting at the bit after
+the end of the previous one. A pass of n records is 32 + 24n + 16 bits: the
+header, the records and a CRC. Field bit i of the header is at the pass's
+start address plus i, bit j of record k at start + 32 + 24k + j, and bit i of
+the CRC at start + 32 + 24n + i. An all-zero header ends the list, so a pass
+with no records is never written.
 
-1. Walk the headers to find the next free bit and the pass count. Four passes
-   already present is ERR_FUSE_FULL.
-2. MG_CAPTURE_NEW in every collar, then shift every chain behind the marker
-   in lockstep slot order and count the records.
+======= ========== ===========================================================
+Item    Bits       Meaning
+======= ========== ===========================================================
+header  [9:0]      Record count n, first copy
+header  [19:10]    Record count, second copy
+header  [29:20]    Record count, third copy
+header  [31:30]    Zero
+record  [9:0]      Memory number, cluster in [9:5] and index in [4:0]
+record  [10]       1 = spare column, 0 = spare row
+record  [12:11]    Spare index
+record  [23:13]    Row address (port row field), or bit index in [20:13]
+CRC     [15:0]     CRC-16 of the header and record bits
+======= ========== ===========================================================
+
+The count is read by bitwise majority of the three copies. The CRC is
+CRC-16/CCITT with polynomial 0x1021, initial value 0xFFFF, no reflection
+and no final XOR, fed one bit at a time in address order: for each bit b,
+crc = (crc << 1) XOR (0x1021 if crc[15] XOR b else 0). A pass is valid when
+its majority count fits in what remains of the array and the CRC over its
+header and records equals the stored CRC.
+
+Within a pass records are in chain order: slot first (slot 0 is collar
+N_MEMS-1), then cluster, and within one memory its spare rows by index and
+then its spare columns by index. A record is written for every enabled spare
+that the chain delivers. Where two valid passes name the same spare (memory,
+row or column, spare index), the later pass wins.
+
+Program pass
+~~~~~~~~~~~~
+
+A write of FUSE_CTRL.PROGRAM starts a pass. It is refused (PSLVERR,
+ERR_BUSY) while a run, boot or fuse operation is busy, and with ERR_LINK
+while any present cluster's link is not ready. The pass runs as follows:
+
+1. Walk the headers to find the next free bit and the pass count. Four valid
+   or invalid passes already present is ERR_FUSE_FULL.
+2. LCH_OPEN_NEW in every cluster (MG_CAPTURE_NEW in every collar), then
+   shift every chain behind the marker in lockstep slot order and count the
+   records.
 3. Refuse the pass before any bit is blown if a cluster's marker is not found
    at its computed length (ERR_CHAIN), or if 32 + 24n + 16 bits do not fit in
-   what remains (ERR_FUSE_FULL). With n = 0 nothing is programmed.
+   what remains (ERR_FUSE_FULL). With n = 0 the pass ends without error and
+   nothing is programmed.
 4. Program the header first. No record is blown unless the header reads back
-   with the intended majority count.
-5. Shift the chains again and program the records and the CRC. The marker is
-   checked again before the CRC. If it fails there, the complement of the CRC
-   is programmed so the pass cannot be valid, and ERR_CHAIN is recorded.
-6. A refused bit is reported with its address as ERR_FUSE_BIT, and
-   programming continues with the CRC of the intended data. The pass stays
-   invalid because CRC-16 detects any single-bit error, and the triple count
-   keeps later passes reachable.
-7. Before success or MG_COMMIT the whole pass is read back and compared bit
-   for bit, zeros included. A mismatch leaves the pass invalid (by the CRC
-   complement if that is still possible) and records ERR_FUSE_BIT.
-8. On success MG_COMMIT goes to every collar.
+   with the intended majority count (otherwise ERR_FUSE_BIT and the pass
+   stops).
+5. Open and shift the chains again and program the records and the CRC. The
+   marker is checked again before the CRC. If it fails there, the complement
+   of the CRC is programmed so the pass cannot be valid, and ERR_CHAIN is
+   recorded.
+6. A refused bit is reported with its address (FUSE_ERR_ADDR) as
+   ERR_FUSE_BIT, and programming continues with the CRC of the intended
+   data. The pass stays invalid because CRC-16 detects any single-bit error,
+   and the triple count keeps later passes reachable.
+7. Before success the whole pass is read back and compared bit for bit,
+   zeros included. A mismatch records ERR_FUSE_BIT and the pass is not
+   committed.
+8. On success LCH_COMMIT goes to every cluster, so every collar sets the
+   committed flags of its enabled spares.
 
-The pulse timer and the whole sequence run on clk, so a TAP reset during a
-pulse does not shorten it.
+Chains are closed without update after each shift pass, so the soft repair
+in the active registers is never changed by programming. The pulse timer and
+the whole sequence run on clk, so a TAP reset during a pulse does not
+shorten it.
 
-At boot tj_boot walks the passes and checks each CRC, skipping and counting
-bad passes (ERR_FUSE_CRC). It then reads the valid passes again as up to four
-streams and merges them by slot and cluster, the later pass winning where two
-name the same spare. Each slot is applied to a 66-bit buffer per cluster and
-shifted into all chains in parallel, where a cluster with a shorter segment
-idles. The marker is checked and every chain is updated. repair_done rises
-when the update is done, within 6,000 cycles of reset release for 1,024
-memories and 150 records. A reset during boot stops it, and boot restarts
+Boot
+~~~~
+
+After reset release in a build with fuses, tj_boot waits until every
+present cluster's link is ready. It then walks the passes and checks each
+CRC, skipping and counting bad passes (ERR_FUSE_CRC). It reads the valid
+passes again as up to four streams and merges them by slot and cluster, the
+later pass winning where two name the same spare. Each slot is applied to a
+66-bit buffer per cluster and shifted into all chains in parallel behind
+the marker, where a cluster with a shorter segment idles. Every chain is
+then updated, and DN_RELEASE goes to every cluster whose marker was found.
+The collars of a cluster whose marker was not found stay busy until
+software writes CTRL.RELEASE, and that cluster's bit is set in
+BOOT_CHAIN_ERR with ERR_CHAIN recorded. repair_done rises when boot ends,
+within 6,000 cycles of reset release for 1,024 memories and 150 records.
+A reset during boot stops it, and boot starts again from the beginning
 after the reset ends.
+
+Registers
+~~~~~~~~~
+
+All fuse and boot registers read zero, and writes get PSLVERR and
+ERR_NOT_BUILT, in a build without fuses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 12 12 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0400
+     - FUSE_CTRL
+     - W1
+     - 0
+     - [0] PROGRAM: start a program pass
+   * - 0x0404
+     - FUSE_STATUS
+     - RO
+     - 0
+     - [0] busy, [1] the last pass finished, [2] the last pass ended with an
+       error, [3] the last pass was refused before any bit was blown,
+       [6:4] passes found by the last walk, [15:8] records of the last pass,
+       [27:16] next free bit
+   * - 0x0408
+     - FUSE_PULSE
+     - RW, locked
+     - 100
+     - [15:0] program pulse width in cycles. A pass with width 0 is refused
+       with ERR_CONFIG.
+   * - 0x040C
+     - FUSE_ERR_ADDR
+     - RO
+     - 0
+     - [11:0] bit address of the first refused or misread bit of the last
+       pass, [31] valid
+   * - 0x0410
+     - FUSE_ERR_COUNT
+     - RO
+     - 0
+     - [15:0] refused or misread bits of the last pass
+   * - 0x0414
+     - BOOT_STATUS
+     - RO
+     - 0
+     - [0] busy, [1] done, [2] a pass had a bad CRC, [3] a chain error,
+       [6:4] passes found, [10:8] bad passes, [14:12] records loaded (low
+       bits of the count are in [31:16])
+   * - 0x0418
+     - BOOT_CHAIN_ERR
+     - RO
+     - 0
+     - Bit c: cluster c's marker was not found at boot
+
+Locks: FUSE_PULSE, the type table, the program, the sections and the budget
+are locked from the start of a program pass or boot until it ends.
 
 
 Diagnosis log
 -------------
 
-*Not yet built.* tj_diag stores up to 512 raw failing words (memory number,
-phase, port address and failing-bit vector) at one word per cycle. Words that
-arrive when the log is full are counted exactly in an overflow counter.
-Software reads entries word by word over APB and clears the log. DIAG
-disables early exit in the array phase and makes the scheduler run one memory
-at a time. The register layout is *TBD (tj_diag)*.
+tj_diag stores up to 512 raw failing words in arrival order. With DIAG set,
+only one memory runs at a time in the whole system, and its cluster sends
+every failing word of every phase to the log as UP_DIAG. DIAG disables early
+exit in the array phase, so an unrepairable memory's log is complete. The
+cluster buffers its failing words, and only in a diagnosis run its march
+engine holds the next operation while the buffer cannot take every compared
+read still in flight. Nothing is dropped and the order is kept. Outside a
+diagnosis run the engine never holds. The cluster sends UP_DONE only after
+the last UP_DIAG of the group.
+
+Words that arrive when the log holds 512 entries are not stored and are
+counted exactly in DIAG_OVERFLOW. DIAG_CTRL.CLEAR empties the log and zeroes
+the count. START does not clear the log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 12 12 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0500
+     - DIAG_CTRL
+     - W1
+     - 0
+     - [0] CLEAR
+   * - 0x0504
+     - DIAG_COUNT
+     - RO
+     - 0
+     - [9:0] entries stored (0 to 512)
+   * - 0x0508
+     - DIAG_OVERFLOW
+     - RO
+     - 0
+     - Words not stored since the last clear
+   * - 0x050C
+     - DIAG_INDEX
+     - RW
+     - 0
+     - [8:0] entry read by DIAG_DATA, 0 is the oldest
+   * - 0x0510 + 4k
+     - DIAG_DATA[k]
+     - RO
+     - 0
+     - Entry DIAG_INDEX, word k (k = 0 to 5). Word 0: [9:0] memory number
+       (cluster in [9:5]), [11:10] phase (0 spare, 1 array, 2 verify),
+       [28:16] port address. Words 1 to 5: failing-bit vector bits
+       [32(k-1) +: 32], with bits above 143 zero.
+
+A read of DIAG_DATA for an entry at or above DIAG_COUNT returns zero. In a
+build without the log every diagnosis register reads zero, writes get
+PSLVERR and ERR_NOT_BUILT, and CTRL.DIAG reads zero.
