@@ -2187,8 +2187,7 @@ ERR_NOT_BUILT, in a build without fuses.
      - RO
      - 0
      - [0] busy, [1] done, [2] a pass had a bad CRC, [3] a chain error,
-       [6:4] passes found, [10:8] bad passes, [14:12] records loaded (low
-       bits of the count are in [31:16])
+       [6:4] passes found, [10:8] bad passes, [31:16] records applied
    * - 0x0418
      - BOOT_CHAIN_ERR
      - RO
