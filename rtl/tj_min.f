@@ -1,11 +1,16 @@
 rtl/tj_pkg.sv
+rtl/tj_hub_pkg.sv
 rtl/tj_prog_if.sv
 rtl/tj_march_if.sv
 rtl/tj_bira_if.sv
 rtl/tj_chain_if.sv
+rtl/tj_chain_port_if.sv
+rtl/tj_net_if.sv
+rtl/tj_fuse_rd_if.sv
 rtl/tj_launch_if.sv
 rtl/tj_sched_if.sv
 rtl/tj_regacc_if.sv
+rtl/tj_link_pipe.sv
 rtl/tj_march.sv
 rtl/tj_bira_stage1.sv
 rtl/tj_bira_sub.sv
@@ -20,4 +25,10 @@ rtl/tj_sched_scan.sv
 rtl/tj_sched.sv
 rtl/tj_regs_prog.sv
 rtl/tj_regs.sv
+rtl/tj_hub_link_rx.sv
+rtl/tj_hub_link_tx.sv
+rtl/tj_hub_link_prog.sv
+rtl/tj_hub_link.sv
+rtl/tj_hub_chain.sv
+rtl/tj_hub_chain_mux.sv
 rtl/tj_top.sv

@@ -1,4 +1,4 @@
-// APB4 register block and its second requester: control, status, chain access and results.
+// APB4 register block and its second requester: control, status, links, chain access and results.
 module tj_regs
   import tj_pkg::*;
 #(
@@ -8,37 +8,44 @@ module tj_regs
     parameter type_entry_t [TYPES-1:0] TYPE_RESET = '0,
     parameter bit HAS_TAP = 1'b0,
     parameter bit HAS_FUSE = 1'b0,
-    parameter bit HAS_DIAG = 1'b0
+    parameter bit HAS_DIAG = 1'b0,
+    parameter int ERR_SOURCES = 3  // error codes recorded for other units
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
     // APB4
-    input  logic                                   psel,
-    input  logic                                   penable,
-    input  logic                                   pwrite,
-    input  logic                  [APB_ADDR_W-1:0] paddr,
-    input  logic                  [APB_DATA_W-1:0] pwdata,
-    input  logic                  [           3:0] pstrb,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [3:0] pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                  [           2:0] pprot,                      // accepted, no protection checks
+    input logic [2:0] pprot,  // accepted, no protection checks
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                  [APB_DATA_W-1:0] prdata,
-    output logic                                   pready,
-    output logic                                   pslverr,
-    // second requester
-           tj_regacc_if.regs                       regacc,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    // second requester and the TAP's segment network
+    tj_regacc_if.regs regacc,
+    tj_net_if.regs net,
     // optional units
-           tj_regacc_if.requester                  fuse_regs,
-           tj_regacc_if.requester                  diag_regs,
+    tj_regacc_if.requester fuse_regs,
+    tj_regacc_if.requester diag_regs,
     // scheduler, program, chains
-           tj_sched_if.regs                        sched,
-           tj_prog_if.regs                         prog,
-           tj_chain_if.regs                        chain        [N_CLUSTERS],
-    output type_entry_t           [     TYPES-1:0] type_table_o,
+    tj_sched_if.regs sched,
+    tj_prog_if.regs prog,
+    tj_chain_if.regs chain[N_CLUSTERS],
+    output type_entry_t [TYPES-1:0] type_table_o,
+    // links and other units
+    input net_status_t [N_CLUSTERS-1:0] link_status_i,
+    input logic [ERR_SOURCES-1:0] err_valid_i,
+    input error_e [ERR_SOURCES-1:0] err_code_i,
     // status
-    input  logic                                   repair_done_i,
-    output logic                                   release_o,
-    output logic                                   irq_o
+    input logic repair_done_i,
+    output logic release_o,  // CTRL.RELEASE written, held until reset
+    output logic release_send_o,  // one cycle, DN_RELEASE to every ready cluster
+    output logic irq_o
 );
 
   // ADDRESS MAP
@@ -53,6 +60,8 @@ module tj_regs
   localparam logic [APB_ADDR_W-1:0] A_POWER = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] A_CYCLES = 16'h0024;
   localparam logic [APB_ADDR_W-1:0] A_POLICY = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] A_LINK_READY = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] A_LINK_FAULT = 16'h003C;
   localparam logic [APB_ADDR_W-1:0] A_CHAIN_CTRL = 16'h0300;
   localparam logic [APB_ADDR_W-1:0] A_CHAIN_DATA = 16'h0304;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h544A_0100;
@@ -74,6 +83,12 @@ module tj_regs
   } acc_state_e;
 
   typedef enum logic [1:0] {
+    SRC_APB,
+    SRC_TAP,
+    SRC_NET   // ENABLE write from the segment network
+  } source_e;
+
+  typedef enum logic [1:0] {
     EXT_NONE,
     EXT_FUSE,
     EXT_DIAG
@@ -81,7 +96,7 @@ module tj_regs
 
   // ACCESS REQUEST
   acc_state_e                                      state_q;
-  logic                                            from_apb_q;  // else the second requester
+  source_e                                         source_q;
   logic                                            req_write_q;
   logic        [  APB_ADDR_W-1:0]                  req_addr_q;
   logic        [  APB_DATA_W-1:0]                  req_wdata_q;
@@ -107,6 +122,8 @@ module tj_regs
   logic                                            start_q;
   logic                                            abort_q;
   logic                                            result_req_q;
+  logic                                            release_send_q;
+  logic                                            late_link_q;  // a link was lost under a chain or result access
 
   // CHAIN SIGNALS PER CLUSTER
   // Absent clusters read as idle, so the selected index never leaves the arrays.
@@ -114,6 +131,8 @@ module tj_regs
   logic        [MAX_CLUSTERS-1:0]                  chain_ack;
   logic        [MAX_CLUSTERS-1:0]                  chain_open;
   logic        [MAX_CLUSTERS-1:0]                  chain_error;
+  logic        [MAX_CLUSTERS-1:0]                  chain_link_error;
+  logic        [MAX_CLUSTERS-1:0]                  link_ready;
   logic        [MAX_CLUSTERS-1:0][ APB_DATA_W-1:0] chain_rdata;
   logic        [MAX_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_length;
   logic                                            chain_check_q;
@@ -146,6 +165,9 @@ module tj_regs
   logic        [   MEM_IDX_W-1:0]                  result_mem;
   logic                                            error_event;
   error_e                                          error_code;
+  logic                                            is_link_status;
+  logic                                            link_refused;
+  logic                                            release_cmd;
 
   function automatic logic [APB_DATA_W-1:0] merge_bytes(logic [APB_DATA_W-1:0] old_value,
                                                         logic [APB_DATA_W-1:0] new_value, logic [3:0] strobe);
@@ -165,6 +187,8 @@ module tj_regs
     assign chain_ack[c] = chain[c].ack;
     assign chain_open[c] = chain[c].open;
     assign chain_error[c] = chain[c].error;
+    assign chain_link_error[c] = chain[c].link_error;
+    assign link_ready[c] = link_status_i[c].ready;
     assign chain_rdata[c] = chain[c].rdata;
     assign chain_length[c] = chain[c].length;
   end
@@ -174,6 +198,8 @@ module tj_regs
     assign chain_ack[c] = 1'b0;
     assign chain_open[c] = 1'b0;
     assign chain_error[c] = 1'b0;
+    assign chain_link_error[c] = 1'b0;
+    assign link_ready[c] = 1'b0;
     assign chain_rdata[c] = '0;
     assign chain_length[c] = '0;
   end
@@ -184,6 +210,22 @@ module tj_regs
   assign result_mem = req_addr_q[6:2];
   assign chain_target = req_addr_q == A_CHAIN_CTRL ? req_wdata_q[12:8] : chain_sel_q;
   assign chain_target_ok = 32'(chain_target) < N_CLUSTERS;
+  assign is_link_status = req_addr_q[7];
+  assign release_cmd = req_write_q && req_addr_q == A_CTRL && req_strb_q[0] && req_wdata_q[2];
+
+  // Chain and result accesses need the cluster's link. Absent clusters are refused earlier.
+  always_comb begin
+    link_refused = 1'b0;
+    if (is_chain && req_write_q && !link_ready[chain_target]) begin
+      link_refused = 1'b1;
+    end
+    if (is_chain && !req_write_q && !link_ready[chain_sel_q]) begin
+      link_refused = 1'b1;
+    end
+    if (is_result && !link_ready[result_cluster]) begin
+      link_refused = 1'b1;
+    end
+  end
 
   always_comb begin
     hit = 1'b1;
@@ -206,6 +248,14 @@ module tj_regs
     end else if (req_addr_q[11:8] == 4'h4 || req_addr_q[11:8] == 4'h5) begin
       is_ext = 1'b1;
       ext_target = req_addr_q[11:8] == 4'h4 ? EXT_FUSE : EXT_DIAG;
+    end else if (req_addr_q[11:8] == 4'h2 && is_link_status) begin
+      read_only = 1'b1;
+      hit = 32'(req_addr_q[6:2]) < N_CLUSTERS;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (req_addr_q[6:2] == 5'(c)) begin
+          read_data[NET_STATUS_W-1:0] = link_status_i[c];
+        end
+      end
     end else if (req_addr_q[11:8] == 4'h2) begin
       hit = 32'(req_addr_q[7:2]) < N_CLUSTERS;
       for (int c = 0; c < N_CLUSTERS; c++) begin
@@ -268,6 +318,16 @@ module tj_regs
           lockable = 1'b1;
           read_data[POLICY_BITS-1:0] = policy_q;
         end
+        A_LINK_READY: begin
+          read_only = 1'b1;
+          read_data = link_ready;
+        end
+        A_LINK_FAULT: begin
+          read_only = 1'b1;
+          for (int c = 0; c < N_CLUSTERS; c++) begin
+            read_data[c] = link_status_i[c].fault;
+          end
+        end
         A_CHAIN_CTRL: begin
           is_chain = 1'b1;
           read_data[0] = chain_busy[chain_sel_q];
@@ -317,12 +377,26 @@ module tj_regs
       .type_table_o (type_table)
   );
 
+  // PROGRAM WRITE STROBES
+  // Every accepted write marks its item for the clusters' program copies, even
+  // when the value does not change.
+  logic prog_write;
+
+  assign prog_write = state_q == ACC_EXEC && req_write_q && !exec_error && prog_hit;
+  assign prog.wr_elem = prog_write && req_addr_q[15:7] == 9'h001;
+  assign prog.wr_bg = prog_write && req_addr_q[15:6] == 10'h001;
+  assign prog.wr_sections = prog_write && req_addr_q[15:6] == 10'h000;
+  assign prog.wr_index = req_addr_q[6:2];
+
   // ERROR CASES
   always_comb begin
     exec_error = 1'b0;
     exec_code  = ERR_NONE;
     if (!hit) begin
       exec_error = 1'b1;
+    end else if (!req_write_q && link_refused) begin
+      exec_error = 1'b1;
+      exec_code  = ERR_LINK;
     end else if (is_ext) begin
       if (req_write_q && (ext_target == EXT_FUSE ? !HAS_FUSE : !HAS_DIAG)) begin
         exec_error = 1'b1;
@@ -337,9 +411,18 @@ module tj_regs
         exec_error = 1'b1;
       end else if (req_addr_q == A_CHAIN_CTRL && 32'(req_wdata_q[2:0]) > CHAIN_CMD_LAST) begin
         exec_error = 1'b1;
+      end else if (link_refused) begin
+        exec_error = 1'b1;
+        exec_code  = ERR_LINK;
       end else if (start_cmd && busy_any) begin
         exec_error = 1'b1;
         exec_code  = ERR_BUSY;
+      end else if (release_cmd && HAS_FUSE && sched.boot_busy) begin
+        exec_error = 1'b1;
+        exec_code  = ERR_BUSY;
+      end else if (start_cmd && link_ready[N_CLUSTERS-1:0] != '1) begin
+        exec_error = 1'b1;
+        exec_code  = ERR_LINK;
       end else if (start_cmd && !config_ok) begin
         exec_error = 1'b1;
         exec_code  = ERR_CONFIG;
@@ -350,13 +433,14 @@ module tj_regs
   assign start_ok = start_cmd && !exec_error;
 
   // ACCESS ENGINE
-  // APB wins over the second requester when both wait in the idle state. An APB
-  // master cannot hold its access phase across two transfers, so the second
-  // requester is served at the latest after one APB transfer.
+  // APB wins over the second requester, and both over an ENABLE write from the
+  // network, when they wait in the idle state. An APB master cannot hold its
+  // access phase across two transfers, so the others are served at the latest
+  // after one APB transfer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q        <= ACC_IDLE;
-      from_apb_q     <= 1'b0;
+      source_q       <= SRC_APB;
       req_write_q    <= 1'b0;
       req_addr_q     <= '0;
       req_wdata_q    <= '0;
@@ -370,18 +454,25 @@ module tj_regs
         ACC_IDLE: begin
           if (psel && penable) begin
             state_q     <= ACC_EXEC;
-            from_apb_q  <= 1'b1;
+            source_q    <= SRC_APB;
             req_write_q <= pwrite;
             req_addr_q  <= paddr;
             req_wdata_q <= pwdata;
             req_strb_q  <= pwrite ? pstrb : 4'b0;
           end else if (regacc.req) begin
             state_q     <= ACC_EXEC;
-            from_apb_q  <= 1'b0;
+            source_q    <= SRC_TAP;
             req_write_q <= regacc.write;
             req_addr_q  <= regacc.addr;
             req_wdata_q <= regacc.wdata;
             req_strb_q  <= regacc.write ? 4'hF : 4'b0;
+          end else if (net.wr_req) begin
+            state_q     <= ACC_EXEC;
+            source_q    <= SRC_NET;
+            req_write_q <= 1'b1;
+            req_addr_q  <= 16'h0200 + {9'b0, net.wr_cluster, 2'b00};
+            req_wdata_q <= net.wr_mask;
+            req_strb_q  <= 4'hF;
           end
         end
 
@@ -409,7 +500,8 @@ module tj_regs
         ACC_RESULT: begin
           if (sched.result_ack) begin
             state_q      <= ACC_RESP;
-            resp_rdata_q <= APB_DATA_W'(sched.result_data);
+            resp_rdata_q <= sched.result_refused ? '0 : APB_DATA_W'(sched.result_data);
+            resp_error_q <= sched.result_refused;
           end
         end
 
@@ -418,7 +510,8 @@ module tj_regs
             chain_issued_q <= 1'b1;
           end
           if ((chain_issued_q || chain_req) && chain_ack[chain_sel_q]) begin
-            state_q <= ACC_RESP;
+            state_q      <= ACC_RESP;
+            resp_error_q <= chain_link_error[chain_sel_q];
           end
         end
 
@@ -457,32 +550,36 @@ module tj_regs
   assign diag_regs.wdata = merge_bytes('0, req_wdata_q, req_strb_q);
 
   // RESPONSES
-  assign pready = rst_n && state_q == ACC_RESP && from_apb_q;
+  assign pready = rst_n && state_q == ACC_RESP && source_q == SRC_APB;
   assign pslverr = pready && resp_error_q;
   assign prdata = pready ? resp_rdata_q : '0;
-  assign regacc.ack = rst_n && state_q == ACC_RESP && !from_apb_q;
+  assign regacc.ack = rst_n && state_q == ACC_RESP && source_q == SRC_TAP;
   assign regacc.error = regacc.ack && resp_error_q;
   assign regacc.rdata = regacc.ack ? resp_rdata_q : '0;
+  assign net.wr_ack = rst_n && state_q == ACC_RESP && source_q == SRC_NET;
+  assign net.wr_error = net.wr_ack && resp_error_q;
 
   // REGISTER WRITES
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      phases_q      <= '0;
-      irq_en_q      <= '0;
-      budget_q      <= '0;
-      policy_q      <= '0;
-      chain_sel_q   <= '0;
-      chain_cmd_q   <= '0;
-      chain_wdata_q <= '0;
-      release_q     <= 1'b0;
-      start_q       <= 1'b0;
-      abort_q       <= 1'b0;
+      phases_q       <= '0;
+      irq_en_q       <= '0;
+      budget_q       <= '0;
+      policy_q       <= '0;
+      chain_sel_q    <= '0;
+      chain_cmd_q    <= '0;
+      chain_wdata_q  <= '0;
+      release_q      <= 1'b0;
+      release_send_q <= 1'b0;
+      start_q        <= 1'b0;
+      abort_q        <= 1'b0;
       for (int c = 0; c < N_CLUSTERS; c++) begin
         enable_q[c] <= '1;
       end
     end else begin
       start_q <= 1'b0;
       abort_q <= 1'b0;
+      release_send_q <= 1'b0;
       if (state_q == ACC_EXEC && req_write_q && !exec_error) begin
         if (req_addr_q == A_CTRL) begin
           phases_q <= phases_next;
@@ -490,8 +587,9 @@ module tj_regs
           if (req_strb_q[0] && req_wdata_q[1]) begin
             abort_q <= sched.busy;
           end
-          if (req_strb_q[0] && req_wdata_q[2] && !HAS_FUSE) begin
-            release_q <= 1'b1;
+          if (release_cmd) begin
+            release_q      <= 1'b1;
+            release_send_q <= 1'b1;
           end
         end
 
@@ -507,7 +605,7 @@ module tj_regs
           policy_q <= POLICY_BITS'(merge_bytes(32'(policy_q), req_wdata_q, req_strb_q));
         end
 
-        if (req_addr_q[15:8] == 8'h02) begin
+        if (req_addr_q[15:8] == 8'h02 && !is_link_status) begin
           for (int c = 0; c < N_CLUSTERS; c++) begin
             if (req_addr_q[7:2] == 6'(c)) begin
               enable_q[c] <= N_MEMS'(merge_bytes(32'(enable_q[c]), req_wdata_q, req_strb_q));
@@ -540,6 +638,16 @@ module tj_regs
     end else if (chain_check_q && chain_error[chain_sel_q]) begin
       error_event = 1'b1;
       error_code  = ERR_CHAIN;
+    end else if (late_link_q) begin
+      error_event = 1'b1;
+      error_code  = ERR_LINK;
+    end else begin
+      for (int k = ERR_SOURCES - 1; k >= 0; k--) begin
+        if (err_valid_i[k]) begin
+          error_event = 1'b1;
+          error_code  = err_code_i[k];
+        end
+      end
     end
   end
 
@@ -552,6 +660,7 @@ module tj_regs
       repair_done_q <= 1'b0;
       result_req_q  <= 1'b0;
       chain_check_q <= 1'b0;
+      late_link_q   <= 1'b0;
     end else begin
       repair_done_q <= repair_done_i;
       result_req_q  <= state_q == ACC_EXEC && is_result && hit && !req_write_q;
@@ -562,7 +671,10 @@ module tj_regs
         done_q <= 1'b1;
       end
 
-      chain_check_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] && chain_cmd_q == CMD_UPDATE;
+      chain_check_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] && chain_cmd_q == CMD_UPDATE &&
+          !chain_link_error[chain_sel_q];
+      late_link_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] && chain_link_error[chain_sel_q] ||
+          state_q == ACC_RESULT && sched.result_ack && sched.result_refused;
 
       if (error_event && error_q == ERR_NONE) begin
         error_q <= error_code;
@@ -601,6 +713,16 @@ module tj_regs
 
   assign type_table_o = type_table;
   assign release_o = release_q;
+  assign release_send_o = release_send_q;
   assign irq_o = irq_q;
+
+  // SEGMENT NETWORK
+  assign net.status = link_status_i;
+  always_comb begin
+    net.enable = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      net.enable[c][N_MEMS-1:0] = enable_q[c];
+    end
+  end
 
 endmodule

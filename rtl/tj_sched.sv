@@ -8,9 +8,11 @@ module tj_sched
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              boot_busy_i,
+    input logic              fuse_busy_i,
           tj_sched_if.sched  ctl,
           tj_prog_if.march   prog,
-          tj_launch_if.sched launch[N_CLUSTERS]
+          tj_launch_if.sched launch     [N_CLUSTERS]
 );
 
   // SIZES OF THE TIME AND WORK ESTIMATES
@@ -91,7 +93,10 @@ module tj_sched
   logic        [N_CLUSTERS-1:0]                     cl_idle;
   logic        [N_CLUSTERS-1:0]                     cl_done;
   verdict_e    [N_CLUSTERS-1:0][    LANES-1:0]      cl_verdict;
+  logic        [N_CLUSTERS-1:0]                     cl_result_ack;
+  logic        [N_CLUSTERS-1:0]                     cl_result_refused;
   mem_result_t [N_CLUSTERS-1:0]                     cl_result;
+  logic        [N_CLUSTERS-1:0]                     result_pulse;
   logic        [N_CLUSTERS-1:0]                     launch_pulse;
   logic        [N_CLUSTERS-1:0]                     mark_pulse;
   logic        [N_CLUSTERS-1:0][MEM_IDX_W-1:0]      mark_mem;
@@ -100,7 +105,7 @@ module tj_sched
   logic        [     LANES-1:0][MEM_IDX_W-1:0]      lane_mem_q;
   type_entry_t                                      group_entry;
   logic                                             clear_q;
-  logic        [ MEM_IDX_W-1:0]                     result_sel_q;
+  logic        [ MEM_IDX_W-1:0]                     result_mem_q;
 
   // RUN STATE
   state_e                                           state_q;
@@ -196,10 +201,13 @@ module tj_sched
     assign launch[c].mark = mark_pulse[c];
     assign launch[c].mark_mem = mark_mem[c];
     assign launch[c].mark_verdict = mark_verdict;
-    assign launch[c].result_sel = result_sel_q;
+    assign launch[c].result_req = result_pulse[c];
+    assign launch[c].result_mem = result_mem_q;
     assign cl_idle[c] = launch[c].idle;
     assign cl_done[c] = launch[c].done;
     assign cl_verdict[c] = launch[c].verdict;
+    assign cl_result_ack[c] = launch[c].result_ack;
+    assign cl_result_refused[c] = launch[c].result_refused;
     assign cl_result[c] = launch[c].result;
   end
 
@@ -696,35 +704,43 @@ module tj_sched
     end
   end
 
-  // RESULT READOUT
-  logic                        result_step_q;
-  logic                        result_capture_q;
+  // RESULT READ
+  // The request goes to the cluster's link port and waits for its answer, or
+  // for a refusal when the link is not ready.
+  logic                        result_issue_q;
   logic                        result_ack_q;
+  logic                        result_refused_q;
   logic        [CLUSTER_W-1:0] result_cluster_q;
   mem_result_t                 result_data_q;
 
+  always_comb begin
+    result_pulse = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      result_pulse[c] = result_issue_q && result_cluster_q == CLUSTER_W'(c);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      result_sel_q     <= '0;
+      result_mem_q     <= '0;
       result_cluster_q <= '0;
-      result_step_q    <= 1'b0;
-      result_capture_q <= 1'b0;
+      result_issue_q   <= 1'b0;
       result_ack_q     <= 1'b0;
+      result_refused_q <= 1'b0;
       result_data_q    <= '0;
     end else begin
-      result_step_q    <= ctl.result_req;
-      result_capture_q <= result_step_q;
-      result_ack_q     <= result_capture_q;
+      result_issue_q   <= ctl.result_req;
+      result_ack_q     <= 1'b0;
+      result_refused_q <= 1'b0;
       if (ctl.result_req) begin
-        result_sel_q     <= ctl.result_mem;
+        result_mem_q     <= ctl.result_mem;
         result_cluster_q <= ctl.result_cluster;
       end
-      if (result_capture_q) begin
-        result_data_q <= '0;
-        for (int c = 0; c < N_CLUSTERS; c++) begin
-          if (result_cluster_q == CLUSTER_W'(c)) begin
-            result_data_q <= cl_result[c];
-          end
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (result_cluster_q == CLUSTER_W'(c) && cl_result_ack[c]) begin
+          result_ack_q     <= 1'b1;
+          result_refused_q <= cl_result_refused[c];
+          result_data_q    <= cl_result[c];
         end
       end
     end
@@ -737,8 +753,9 @@ module tj_sched
   assign ctl.power = active_q;
   assign ctl.peak = peak_q;
   assign ctl.cycles = cycles_q;
-  assign ctl.boot_busy = 1'b0;
-  assign ctl.fuse_busy = 1'b0;
+  assign ctl.boot_busy = boot_busy_i;
+  assign ctl.fuse_busy = fuse_busy_i;
   assign ctl.result_ack = result_ack_q;
+  assign ctl.result_refused = result_refused_q;
   assign ctl.result_data = result_data_q;
 endmodule

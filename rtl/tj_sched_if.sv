@@ -1,4 +1,4 @@
-// Run control, configuration and status between the registers and the scheduler.
+// Run control, configuration, status and result reads between the registers and the scheduler.
 interface tj_sched_if #(
     parameter int N_CLUSTERS = 2,
     parameter int N_MEMS = 4
@@ -29,6 +29,7 @@ interface tj_sched_if #(
   logic        [ CLUSTER_W-1:0]             result_cluster;
   logic        [ MEM_IDX_W-1:0]             result_mem;
   logic                                     result_ack;  // one cycle, result_data valid
+  logic                                     result_refused;  // with result_ack: the cluster's link is not ready
   mem_result_t                              result_data;
 
   modport regs(
@@ -51,6 +52,7 @@ interface tj_sched_if #(
       output result_cluster,
       output result_mem,
       input result_ack,
+      input result_refused,
       input result_data
   );
   modport sched(
@@ -73,6 +75,7 @@ interface tj_sched_if #(
       input result_cluster,
       input result_mem,
       output result_ack,
+      output result_refused,
       output result_data
   );
 endinterface
