@@ -1,0 +1,7 @@
++incdir+dv/model
+rtl/tj_pkg.sv
+dv/model/tj_dv_pkg.sv
+dv/tb/tb_sram_pkg.sv
+dv/tb/tb_fuse_pkg.sv
+dv/tb/tb_fuse_model.sv
+dv/unit/fuse/tb_fuse.sv
