@@ -4,3 +4,5 @@ rtl/chk/tj_rchain_chk.sv
 rtl/chk/tj_cluster_chk.sv
 rtl/chk/tj_sched_chk.sv
 rtl/chk/tj_regs_chk.sv
+rtl/chk/tj_hub_link_chk.sv
+rtl/chk/tj_hub_chk.sv

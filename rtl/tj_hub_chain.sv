@@ -9,7 +9,8 @@ module tj_hub_chain
     input logic                               rst_n,
           tj_chain_if.rchain                  access,
           tj_chain_port_if.master             port,
-    input type_entry_t            [TYPES-1:0] type_table_i
+    input type_entry_t            [TYPES-1:0] type_table_i,
+    input logic                               taken_i        // the loader or the fuse controller owns the chain
 );
 
   localparam int WORD_W = APB_DATA_W;
@@ -166,7 +167,7 @@ module tj_hub_chain
       unique case (state_q)
         CE_IDLE: begin
           link_error_q <= 1'b0;
-          if (!port.ready) begin
+          if (!port.ready || taken_i) begin
             open_q <= 1'b0;
           end
           if (access.req) begin

@@ -414,7 +414,7 @@ module tj_regs
       end else if (link_refused) begin
         exec_error = 1'b1;
         exec_code  = ERR_LINK;
-      end else if (start_cmd && busy_any) begin
+      end else if (start_cmd && (busy_any || chain_open[N_CLUSTERS-1:0] != '0)) begin
         exec_error = 1'b1;
         exec_code  = ERR_BUSY;
       end else if (release_cmd && HAS_FUSE && sched.boot_busy) begin

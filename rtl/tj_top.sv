@@ -199,7 +199,8 @@ module tj_top
         .rst_n       (rst_n),
         .access      (chain_bus[c]),
         .port        (engine_port[c]),
-        .type_table_i(type_table)
+        .type_table_i(type_table),
+        .taken_i     (boot_busy || fuse_busy)
     );
 
     tj_hub_chain_mux u_chain_mux (

@@ -58,8 +58,12 @@ module tj_sched_chk
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
     a_weight_latched :
     assert property (@(posedge clk) disable iff (!rst_n) running[c] && !cluster_done[c] |=> $stable(group_weight[c]));
-    a_launch_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> idle[c] && !running[c]);
+    // A link that comes up between the scan and the launch marks its program
+    // for sending and drops idle, so only the running flag is checked here.
+    a_launch_not_running :
+    assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> !running[c]);
+    a_running_not_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) running[c] && !cluster_done[c] |-> !idle[c]);
     a_launch_pending :
     assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> (taken & ~pending[c]) == '0 && taken != '0);
     a_mark_idle :

@@ -1,0 +1,89 @@
+// Assertions on one hub link port: single requests, whole messages and launch conditions.
+module tj_hub_link_chk
+  import tj_pkg::*;
+  import tj_hub_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ready,
+    input logic       [LINK_VALID_W-1:0] dn_valid,
+    input link_beat_t                    dn_beat,
+    input logic                          launch,
+    input logic                          result_req,
+    input logic                          chain_req,
+    input logic                          chain_shift,
+    input logic                          group_idle,
+    input logic                          result_idle,
+    input logic                          chain_idle,
+    input logic                          chain_opening,  // an OPEN command waits for its answer
+    input logic                          send_valid,
+    input down_op_e                      send_op,
+    input logic                          launch_pick,
+    input logic                          clean,
+    input logic                          mark_push,
+    input logic                          mark_pick,
+    input logic       [             1:0] mark_count
+);
+
+  down_op_e beat_op;
+  logic     beat_first;
+  logic     beat_long;
+
+  assign beat_op    = down_op_e'(dn_beat.data[LINK_DATA_W-1-:LINK_OP_W]);
+  assign beat_first = dn_valid[LINK_VALID_BEAT] && dn_beat.first;
+  assign beat_long  = beat_first && beat_op inside {DN_ELEM, DN_BG, DN_LAUNCH};
+
+  // ONE REQUEST OF EACH KIND
+  a_one_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> group_idle);
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) result_req |-> result_idle);
+  a_one_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_req |-> chain_idle);
+
+  // WHOLE MESSAGES
+  a_second_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_long |=> dn_valid[LINK_VALID_BEAT] && !dn_beat.first);
+  a_no_stray_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) dn_valid[LINK_VALID_BEAT] && !dn_beat.first |-> $past(
+      beat_long
+  ));
+  a_sync_only :
+  assert property (@(posedge clk) disable iff (!rst_n) send_valid && !ready |-> send_op == DN_SYNC);
+
+  // LAUNCH AND CHAIN
+  a_launch_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_pick |-> clean && ready);
+  a_no_shift_while_opening :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_opening |-> !chain_shift);
+  a_shift_on_ready_link :
+  assert property (@(posedge clk) disable iff (!rst_n) dn_valid[LINK_VALID_SHIFT] |-> $past(ready));
+
+  // MARK QUEUE
+  a_mark_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_push |-> mark_count < 2'd2 || mark_pick);
+
+endmodule
+
+bind tj_hub_link tj_hub_link_chk u_hub_link_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ready        (ready),
+    .dn_valid     (dn_valid_o),
+    .dn_beat      (dn_data_o[tj_pkg::LINK_W-1:0]),
+    .launch       (launch.launch),
+    .result_req   (launch.result_req),
+    .chain_req    (chain.cmd_req),
+    .chain_shift  (chain.shift),
+    .group_idle   (group_q == RQ_IDLE),
+    .result_idle  (result_q == RQ_IDLE),
+    .chain_idle   (chain_q == RQ_IDLE),
+    .chain_opening(chain_q != RQ_IDLE && chain_msg_q.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}),
+    .send_valid   (send_valid),
+    .send_op      (send_op),
+    .launch_pick  (launch_pick),
+    .clean        (clean),
+    .mark_push    (mark_push),
+    .mark_pick    (mark_pick),
+    .mark_count   (mark_count_q)
+);
