@@ -1,41 +1,141 @@
-// One cluster: march engine, four analyzers, group sequencer and repair chain.
+// Controller of one cluster, reached from the hub over its link.
 module tj_cluster
   import tj_pkg::*;
 #(
-    parameter int CLUSTER = 0,
-    parameter int N_MEMS = 4,
-    parameter logic [MAX_MEMS*TYPE_W-1:0] TYPE_MAP = '0,  // type of memory m at [m*4 +: 4]
-    parameter bit HAS_DIAG = 1'b0
+    parameter int N_MEMS = 4
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-           tj_launch_if.cluster                             launch,
-           tj_prog_if.march                                 prog,
-           tj_chain_if.rchain                               chain_access,
-    input  type_entry_t         [    TYPES-1:0]             type_table,
-    output logic                [    CMD_W-1:0]             cmd_o,
-    input  logic                [   N_MEMS-1:0][RESP_W-1:0] resp_i,
-    output logic                                            chain_en_o,
-    output logic                                            chain_si_o,
-    input  logic                                            chain_so_i,
-    output logic                                            diag_valid_o,
-    output logic                [MEM_IDX_W-1:0]             diag_mem_o,
-    output section_e                                        diag_phase_o,
-    output logic                [   ADDR_W-1:0]             diag_addr_o,
-    output logic                [   DATA_W-1:0]             diag_vec_o
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // link
+    input  logic [       1:0]             dn_valid_i,
+    input  logic [  LINK_W:0]             dn_data_i,
+    output logic [       1:0]             up_valid_o,
+    output logic [  LINK_W:0]             up_data_o,
+    // collars
+    output logic [ CMD_W-1:0]             cmd_o,
+    input  logic [N_MEMS-1:0][RESP_W-1:0] resp_i,
+    output logic                          chain_en_o,
+    output logic                          chain_si_o,
+    input  logic                          chain_so_i,
+    output logic                          repair_done_o
 );
 
+  localparam int PAYLOAD_W = LINK_HEAD_W + LINK_BODY_W;
+
   if (N_MEMS < 1 || N_MEMS > MAX_MEMS) begin : g_bad_mems
-    $error("tj_cluster %0d: N_MEMS %0d out of range", CLUSTER, N_MEMS);
+    $error("tj_cluster: N_MEMS %0d out of range", N_MEMS);
   end
 
   // UNIT INTERFACES
   tj_march_if march_ctl ();
   tj_bira_if bira_lane[LANES] ();
 
-  // GROUP SEQUENCER
+  // LINK RECEIVE
+  logic msg_valid;
+  logic [LINK_OP_W-1:0] msg_op;
+  logic [PAYLOAD_W-1:0] msg_payload;
+  logic rx_fault_valid;
+  link_fault_e rx_fault_reason;
+  logic [LINK_OP_W-1:0] rx_fault_op;
+  logic rx_shift;
+  logic rx_shift_data;
+
+  tj_cluster_rx u_rx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dn_valid_i    (dn_valid_i),
+      .dn_data_i     (dn_data_i),
+      .msg_valid_o   (msg_valid),
+      .msg_op_o      (msg_op),
+      .msg_payload_o (msg_payload),
+      .fault_valid_o (rx_fault_valid),
+      .fault_reason_o(rx_fault_reason),
+      .fault_op_o    (rx_fault_op),
+      .shift_o       (rx_shift),
+      .shift_data_o  (rx_shift_data)
+  );
+
+  // LINK PORT
+  logic up_beat_valid;
+  link_beat_t up_beat;
+  logic linked;
+  logic launch;
+  logic [LANES-1:0] launch_lanes;
+  logic [LANES-1:0][MEM_IDX_W-1:0] launch_mem;
+  type_entry_t launch_entry;
+  phase_sel_t launch_phases;
+  logic abort;
+  logic seq_idle;
+  logic seq_record;
+  logic seq_done;
+  logic [LANES-1:0] group_lanes;
+  mem_result_t [LANES-1:0] group_result;
+  logic chain_cmd_valid;
+  link_chain_e chain_cmd;
+  logic [CHAIN_LEN_W-1:0] chain_length;
+  logic chain_refuse;
+  logic chain_close;
+  logic chain_idle;
+  logic chain_open;
+  logic chain_answer_valid;
+  up_chain_t chain_answer;
+  logic diag_flush;
+  logic diag_empty;
+  up_diag_t diag_head;
+  logic diag_pop;
+
   logic [LANES-1:0] seq_lanes;
   logic [LANES-1:0][MEM_IDX_W-1:0] seq_lane_mem;
+  march_elem_t [ELEMENTS-1:0] prog_elem;
+  background_t [BACKGROUNDS-1:0] prog_bg;
+  section_t [2:0] prog_section;
+
+  tj_cluster_link #(
+      .N_MEMS(N_MEMS)
+  ) u_link (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .msg_valid_i         (msg_valid),
+      .msg_op_i            (msg_op),
+      .msg_payload_i       (msg_payload),
+      .rx_fault_valid_i    (rx_fault_valid),
+      .rx_fault_reason_i   (rx_fault_reason),
+      .rx_fault_op_i       (rx_fault_op),
+      .up_valid_o          (up_beat_valid),
+      .up_beat_o           (up_beat),
+      .linked_o            (linked),
+      .elem_o              (prog_elem),
+      .bg_o                (prog_bg),
+      .section_o           (prog_section),
+      .launch_o            (launch),
+      .launch_lanes_o      (launch_lanes),
+      .launch_mem_o        (launch_mem),
+      .launch_entry_o      (launch_entry),
+      .launch_phases_o     (launch_phases),
+      .abort_o             (abort),
+      .seq_idle_i          (seq_idle),
+      .seq_record_i        (seq_record),
+      .seq_done_i          (seq_done),
+      .group_lanes_i       (group_lanes),
+      .group_mem_i         (seq_lane_mem),
+      .group_result_i      (group_result),
+      .chain_cmd_valid_o   (chain_cmd_valid),
+      .chain_cmd_o         (chain_cmd),
+      .chain_length_o      (chain_length),
+      .chain_refuse_o      (chain_refuse),
+      .chain_close_o       (chain_close),
+      .chain_idle_i        (chain_idle),
+      .chain_open_i        (chain_open),
+      .chain_answer_valid_i(chain_answer_valid),
+      .chain_answer_i      (chain_answer),
+      .diag_flush_o        (diag_flush),
+      .diag_empty_i        (diag_empty),
+      .diag_head_i         (diag_head),
+      .diag_pop_o          (diag_pop),
+      .repair_done_o       (repair_done_o)
+  );
+
+  // GROUP SEQUENCER
   rmode_e seq_rmode;
   mg_op_e seq_mg_op;
   logic [MEM_IDX_W-1:0] seq_mg_mem;
@@ -43,15 +143,11 @@ module tj_cluster
   logic [1:0] seq_mg_spare;
   logic seq_mg_en;
   logic [ROW_W-1:0] seq_mg_addr;
-  logic seq_idle;
-  logic seq_record;
-  logic seq_done;
-  logic [LANES-1:0] group_lanes;
-  mem_result_t [LANES-1:0] group_result;
   resp_t [LANES-1:0] lane_resp_q;
   logic [LANES-1:0] route_lanes;
   section_e route_section;
   logic diag_on;
+  logic diag_hold;
 
   logic [LANES-1:0] bira_load;
   logic bira_load_verify;
@@ -71,12 +167,13 @@ module tj_cluster
   tj_group_seq u_seq (
       .clk                (clk),
       .rst_n              (rst_n),
-      .launch_i           (launch.launch),
-      .launch_lanes_i     (launch.lane_valid),
-      .launch_mem_i       (launch.lane_mem),
-      .launch_entry_i     (launch.entry),
-      .launch_phases_i    (launch.phases),
-      .abort_i            (launch.abort),
+      .launch_i           (launch),
+      .launch_lanes_i     (launch_lanes),
+      .launch_mem_i       (launch_mem),
+      .launch_entry_i     (launch_entry),
+      .launch_phases_i    (launch_phases),
+      .abort_i            (abort),
+      .hold_i             (diag_hold),
       .idle_o             (seq_idle),
       .record_o           (seq_record),
       .done_o             (seq_done),
@@ -112,21 +209,14 @@ module tj_cluster
       .bira_uncovered_i   (bira_uncovered)
   );
 
-  assign launch.idle = seq_idle;
-  assign launch.done = seq_done;
-
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      launch.verdict[k] = group_result[k].verdict;
-    end
-  end
-
   // MARCH ENGINE
   tj_march u_march (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .prog (prog),
-      .ctl  (march_ctl.march)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .elem_i   (prog_elem),
+      .bg_i     (prog_bg),
+      .section_i(prog_section),
+      .ctl      (march_ctl.march)
   );
 
   // ANALYZERS
@@ -180,33 +270,73 @@ module tj_cluster
   // REPAIR CHAIN
   logic   chain_mg_valid;
   mg_op_e chain_mg_op;
-  // verilator lint_off UNUSEDSIGNAL
-  // The loader path is not driven in this cluster yet.
-  logic   boot_so_unused;
-  // verilator lint_on UNUSEDSIGNAL
+  logic   chain_out_valid;
+  logic   chain_out_data;
 
-  tj_rchain #(
-      .N_MEMS  (N_MEMS),
-      .TYPE_MAP(TYPE_MAP)
-  ) u_rchain (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .access    (chain_access),
-      .type_table(type_table),
-      .boot_sel_i(1'b0),
-      .boot_en_i (1'b0),
-      .boot_si_i (1'b0),
-      .boot_so_o (boot_so_unused),
-      .mg_valid_o(chain_mg_valid),
-      .mg_op_o   (chain_mg_op),
-      .chain_en_o(chain_en_o),
-      .chain_si_o(chain_si_o),
-      .chain_so_i(chain_so_i)
+  tj_rchain u_rchain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid_i   (chain_cmd_valid),
+      .cmd_i         (chain_cmd),
+      .length_i      (chain_length),
+      .refuse_i      (chain_refuse),
+      .close_i       (chain_close),
+      .answer_valid_o(chain_answer_valid),
+      .answer_o      (chain_answer),
+      .idle_o        (chain_idle),
+      .open_o        (chain_open),
+      .shift_i       (rx_shift && linked),
+      .shift_data_i  (rx_shift_data),
+      .out_valid_o   (chain_out_valid),
+      .out_data_o    (chain_out_data),
+      .mg_valid_o    (chain_mg_valid),
+      .mg_op_o       (chain_mg_op),
+      .chain_en_o    (chain_en_o),
+      .chain_si_o    (chain_si_o),
+      .chain_so_i    (chain_so_i)
+  );
+
+  // DIAGNOSIS BUFFER
+  // A diagnosis group holds one memory, so at most one lane fails per cycle.
+  // The lowest failing lane is taken should the hub launch more.
+  logic diag_push;
+  up_diag_t diag_word;
+  logic march_compare;
+
+  always_comb begin
+    diag_push = 1'b0;
+    diag_word = '0;
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (lane_resp_q[k].fail && seq_lanes[k]) begin
+        diag_push = diag_on && !seq_idle;
+        diag_word.mem = seq_lane_mem[k];
+        diag_word.addr = lane_resp_q[k].addr;
+        diag_word.vec = lane_resp_q[k].vec;
+      end
+    end
+    diag_word.phase = route_section;
+  end
+
+  assign march_compare = march_ctl.op_valid && march_ctl.op_compare && !march_ctl.op_write;
+
+  tj_cluster_diag u_diag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush_i  (diag_flush),
+      .push_i   (diag_push),
+      .word_i   (diag_word),
+      .pop_i    (diag_pop),
+      .head_o   (diag_head),
+      .empty_o  (diag_empty),
+      .diag_on_i(diag_on && !seq_idle),
+      .compare_i(march_compare),
+      .latency_i(launch_entry.latency),
+      .hold_o   (diag_hold)
   );
 
   // COMMAND BUS
-  // The registers refuse chain access while a run is busy, so the two
-  // management sources never meet. The chain wins if they ever did.
+  // Chain commands are refused while a group runs and a launch is refused
+  // while a chain command is open, so the two management sources never meet.
   cmd_t cmd_d;
   cmd_t cmd_q;
 
@@ -243,87 +373,10 @@ module tj_cluster
 
   assign cmd_o = cmd_q;
 
-  // RESULT LATCHES
-  mem_result_t [N_MEMS-1:0] result_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      result_q <= '0;
-    end else begin
-      if (launch.clear) begin
-        result_q <= '0;
-      end
-      if (launch.mark && int'(launch.mark_mem) < N_MEMS) begin
-        result_q[launch.mark_mem] <= '{verdict: launch.mark_verdict, default: '0};
-      end
-      if (seq_record) begin
-        for (int k = 0; k < LANES; k++) begin
-          if (group_lanes[k] && int'(seq_lane_mem[k]) < N_MEMS) begin
-            result_q[seq_lane_mem[k]] <= group_result[k];
-          end
-        end
-      end
-    end
-  end
-
-  assign launch.result = int'(launch.result_sel) < N_MEMS ? result_q[launch.result_sel] : '0;
-
-  // DIAGNOSIS STREAM
-  if (HAS_DIAG) begin : g_diag
-    logic diag_valid_q;
-    logic [MEM_IDX_W-1:0] diag_mem_q;
-    section_e diag_phase_q;
-    logic [ADDR_W-1:0] diag_addr_q;
-    logic [DATA_W-1:0] diag_vec_q;
-    logic [LANES-1:0] diag_hits;
-    logic [LANE_W-1:0] diag_lane;
-
-    // Diagnosis runs one memory at a time, so the lowest lane is the only one.
-    always_comb begin
-      diag_hits = '0;
-      diag_lane = '0;
-      for (int k = LANES - 1; k >= 0; k--) begin
-        diag_hits[k] = lane_resp_q[k].fail && route_lanes[k];
-        if (diag_hits[k]) begin
-          diag_lane = LANE_W'(unsigned'(k));
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        diag_valid_q <= 1'b0;
-      end else begin
-        diag_valid_q <= diag_on && |diag_hits;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (diag_on && |diag_hits) begin
-        diag_mem_q   <= seq_lane_mem[diag_lane];
-        diag_phase_q <= route_section;
-        diag_addr_q  <= lane_resp_q[diag_lane].addr;
-        diag_vec_q   <= lane_resp_q[diag_lane].vec;
-      end
-    end
-
-    assign diag_valid_o = diag_valid_q;
-    assign diag_mem_o   = diag_mem_q;
-    assign diag_phase_o = diag_phase_q;
-    assign diag_addr_o  = diag_addr_q;
-    assign diag_vec_o   = diag_vec_q;
-  end else begin : g_no_diag
-    // verilator lint_off UNUSEDSIGNAL
-    // Routing of failing words to the log has no use without the log.
-    logic unused_route;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign unused_route = diag_on ^ ^route_section;
-    assign diag_valid_o = 1'b0;
-    assign diag_mem_o   = '0;
-    assign diag_phase_o = SEC_SPARE;
-    assign diag_addr_o  = '0;
-    assign diag_vec_o   = '0;
-  end
+  // UPSTREAM PINS
+  // Both halves come straight from flops: the arbiter's beat register and the
+  // chain controller's out-bit register.
+  assign up_valid_o = {chain_out_valid, up_beat_valid};
+  assign up_data_o = {chain_out_data, up_beat};
 
 endmodule

@@ -332,9 +332,20 @@ module tj_collar
     end
 
     assign chain_so_o = shadow_q[0];
-  end else begin : g_no_shadow
-    assign shadow_q   = '0;
-    assign chain_so_o = chain_si_i;
+  end else begin : g_pad
+    // A memory without spares keeps one pad flop in the chain, so no path
+    // runs through a row of such collars. It holds no repair and captures 0.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        shadow_q <= '0;
+      end else if (mg_capture_all || mg_capture_new) begin
+        shadow_q <= '0;
+      end else if (chain_en_i) begin
+        shadow_q <= chain_si_i;
+      end
+    end
+
+    assign chain_so_o = shadow_q[0];
   end
 
   // REPAIR PORT

@@ -11,6 +11,7 @@ module tj_group_seq
     input  type_entry_t                                        launch_entry_i,
     input  phase_sel_t                                         launch_phases_i,
     input  logic                                               abort_i,
+    input  logic                                               hold_i,
     output logic                                               idle_o,
     output logic                                               record_o,
     output logic                                               done_o,
@@ -372,6 +373,7 @@ module tj_group_seq
   assign march.row_map = row_map_q;
   assign march.entry = entry_q;
   assign march.abort = march_active_q && (state_q == ST_ABORT || early_exit);
+  assign march.hold = phases_q.diag && hold_i;
 
   assign bira_load_o = state_q == ST_START && (step_q == STEP_ARRAY || step_q == STEP_VERIFY) ? table_q : '0;
   assign bira_load_verify_o = step_q == STEP_VERIFY;

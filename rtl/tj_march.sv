@@ -4,13 +4,13 @@ module tj_march
 (
     input logic clk,
     input logic rst_n,
-    tj_prog_if.march prog,
+    input march_elem_t [ELEMENTS-1:0] elem_i,
+    input background_t [BACKGROUNDS-1:0] bg_i,
+    input section_t [2:0] section_i,
     tj_march_if.march ctl
 );
 
-  // A start in cycle t puts the first operation, or the first idle cycle of a leading pause, on the port in
-  // cycle t+4, after one cycle each of setup, fetch, walk and output register. busy falls in the cycle of
-  // done, so the next start can come together with done.
+  // Setup, fetch, walk and output register put the first operation four cycles after a start.
 
   // ELEMENT AS HELD BETWEEN FETCH AND WALK
   typedef struct packed {
@@ -110,9 +110,9 @@ module tj_march
 
   always_comb begin
     case (ctl.section)
-      SEC_SPARE: selected_section = prog.section[SEC_SPARE];
-      SEC_ARRAY: selected_section = prog.section[SEC_ARRAY];
-      default:   selected_section = prog.section[SEC_VERIFY];
+      SEC_SPARE: selected_section = section_i[SEC_SPARE];
+      SEC_ARRAY: selected_section = section_i[SEC_ARRAY];
+      default:   selected_section = section_i[SEC_VERIFY];
     endcase
   end
 
@@ -167,8 +167,8 @@ module tj_march
   // ELEMENT FETCH
   // Op counts outside 1..6 and a pause count of zero are rejected at run start. They are clamped here so
   // the walk always ends.
-  assign fetch_element = prog.elem[fetch_index_q];
-  assign fetch_background = prog.bg[fetch_element.background];
+  assign fetch_element = elem_i[fetch_index_q];
+  assign fetch_background = bg_i[fetch_element.background];
   assign fetch_pause_cycles = pause_cycles_of(fetch_element);
 
   always_comb begin
@@ -226,7 +226,7 @@ module tj_march
   // ELEMENT HANDOVER
   // The next element waits fully decoded, so its first operation follows the last one of the current
   // element in the next cycle whatever the change of direction, order or background.
-  assign walk_end  = walk_valid_q & (current_q.pause ? pause_last_q : op_last_q & row_last_q & col_last_q);
+  assign walk_end  = walk_valid_q & (current_q.pause ? pause_last_q : op_last_q & row_last_q & col_last_q & ~ctl.hold);
   assign walk_take = next_valid_q & (~walk_valid_q | walk_end);
 
   always_ff @(posedge clk) begin
@@ -249,7 +249,7 @@ module tj_march
   end
 
   // OPERATION AND PAUSE COUNTERS
-  assign march_step   = walk_valid_q & ~current_q.pause;
+  assign march_step   = walk_valid_q & ~current_q.pause & ~ctl.hold;
   assign address_step = march_step & op_last_q;
 
   always_ff @(posedge clk) begin

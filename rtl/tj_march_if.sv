@@ -8,6 +8,7 @@ interface tj_march_if;
   logic              row_map;  // walk port rows 0 to spare_rows-1, row key bypassed
   type_entry_t       entry;
   logic              abort;  // stop at the next operation boundary
+  logic              hold;  // issue nothing this cycle (diagnosis runs only)
   logic              busy;
   logic              done;  // one cycle after the last operation of the section
 
@@ -19,12 +20,12 @@ interface tj_march_if;
   logic [TILE_W-1:0] op_tile;  // already inverted for this address
 
   modport seq(
-      output start, output section, output row_map, output entry, output abort,
+      output start, output section, output row_map, output entry, output abort, output hold,
       input busy, input done,
       input op_valid, input op_write, input op_compare, input op_addr, input op_tile
   );
   modport march(
-      input start, input section, input row_map, input entry, input abort,
+      input start, input section, input row_map, input entry, input abort, input hold,
       output busy, output done,
       output op_valid, output op_write, output op_compare, output op_addr, output op_tile
   );

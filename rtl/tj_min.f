@@ -18,6 +18,10 @@ rtl/tj_bira_pick.sv
 rtl/tj_bira.sv
 rtl/tj_rchain.sv
 rtl/tj_group_seq.sv
+rtl/tj_cluster_rx.sv
+rtl/tj_cluster_up.sv
+rtl/tj_cluster_diag.sv
+rtl/tj_cluster_link.sv
 rtl/tj_cluster.sv
 rtl/tj_sched_cmp.sv
 rtl/tj_sched_time.sv

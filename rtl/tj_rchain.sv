@@ -1,20 +1,25 @@
-// Repair chain controller of one cluster: length, register access and marker check.
+// Repair chain of one cluster: shifts from the link, shift count and marker check.
 module tj_rchain
   import tj_pkg::*;
-#(
-    parameter int N_MEMS = 4,
-    parameter logic [MAX_MEMS*TYPE_W-1:0] TYPE_MAP = '0  // type of memory m at [m*4 +: 4]
-) (
+(
     input  logic                          clk,
     input  logic                          rst_n,
-           tj_chain_if.rchain             access,
-    input  type_entry_t       [TYPES-1:0] type_table,
-    // loader bit path
-    input  logic                          boot_sel_i,
-    input  logic                          boot_en_i,
-    input  logic                          boot_si_i,
-    output logic                          boot_so_o,
-    // management request, addressed to every collar
+    // chain commands from the link
+    input  logic                          cmd_valid_i,
+    input  link_chain_e                   cmd_i,
+    input  logic        [CHAIN_LEN_W-1:0] length_i,
+    input  logic                          refuse_i,        // a group runs
+    input  logic                          close_i,         // link restart, close without update
+    output logic                          answer_valid_o,
+    output up_chain_t                     answer_o,
+    output logic                          idle_o,
+    output logic                          open_o,
+    // chain stream
+    input  logic                          shift_i,
+    input  logic                          shift_data_i,
+    output logic                          out_valid_o,
+    output logic                          out_data_o,
+    // management command to every collar
     output logic                          mg_valid_o,
     output mg_op_e                        mg_op_o,
     // chain pins
@@ -23,308 +28,199 @@ module tj_rchain
     input  logic                          chain_so_i
 );
 
-  localparam int WORD_W = APB_DATA_W;
-  localparam int WORD_CNT_W = $clog2(WORD_W + 1);
-  localparam int LAST_MEM = N_MEMS - 1;
+  localparam int COUNT_W = CHAIN_LEN_W + 1;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
-  // A capture sent in cycle t reaches the collar shadow registers at the end
-  // of t+2 (command flop, then the collar's own register), so the first shift
-  // waits that long.
-  localparam int CAPTURE_GAP = 2;
-
-  if (N_MEMS < 1 || N_MEMS > MAX_MEMS) begin : g_bad_mems
-    $error("tj_rchain: N_MEMS %0d out of range", N_MEMS);
-  end
-
-  chain_cmd_e command;
-
-  assign command = access.cmd;
-
-  // CHAIN LENGTH
-  // One memory per cycle, round and round. An open restarts the sum and waits
-  // for a whole fresh pass, so a type table write is always seen.
-  logic [MEM_IDX_W-1:0] len_mem_q;
-  logic seg_valid_q;
-  logic seg_first_q;
-  logic seg_last_q;
-  logic [SEG_LEN_W-1:0] seg_q;
-  logic [CHAIN_LEN_W-1:0] len_acc_q;
-  logic [CHAIN_LEN_W-1:0] length_q;
-  logic [CHAIN_LEN_W-1:0] len_total;
-  logic len_ready;
-  logic len_restart;
-  logic [TYPE_W-1:0] len_type;
-
-  assign len_type  = TYPE_MAP[int'(len_mem_q)*TYPE_W+:TYPE_W];
-  assign len_total = (seg_first_q ? '0 : len_acc_q) + CHAIN_LEN_W'(seg_q);
-  assign len_ready = seg_valid_q && seg_last_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      len_mem_q <= '0;
-      seg_valid_q <= 1'b0;
-      seg_first_q <= 1'b0;
-      seg_last_q <= 1'b0;
-      seg_q <= '0;
-      len_acc_q <= '0;
-      length_q <= '0;
-    end else begin
-      if (len_restart) begin
-        len_mem_q   <= '0;
-        seg_valid_q <= 1'b0;
-      end else begin
-        len_mem_q <= int'(len_mem_q) == LAST_MEM ? '0 : len_mem_q + MEM_IDX_W'(1'b1);
-        seg_valid_q <= 1'b1;
-        seg_first_q <= len_mem_q == '0;
-        seg_last_q <= int'(len_mem_q) == LAST_MEM;
-        seg_q <= seg_len_of(type_table[len_type]);
-      end
-      if (seg_valid_q) begin
-        len_acc_q <= len_total;
-      end
-      if (len_ready) begin
-        length_q <= len_total;
-      end
-    end
-  end
-
-  // COMMAND STATE
-  typedef enum logic [2:0] {
-    RC_IDLE,
-    RC_LENGTH,   // waiting for a fresh length
-    RC_CAPTURE,
-    RC_GAP,
-    RC_SHIFT,    // issuing shifts and sampling the out stream
-    RC_CHECK,
-    RC_HOLD,     // update on its way to the collars
-    RC_ACK
-  } rchain_state_e;
+  // A management command sent in cycle t is on cmd_o in t+1 and has taken
+  // effect in the collars at the end of t+2. The answer waits that long, so
+  // no shift can meet a capture or update.
+  localparam int MG_GAP = 2;
 
   typedef enum logic [1:0] {
-    KIND_OPEN,
-    KIND_DATA,
-    KIND_FILL
-  } shift_kind_e;
+    RC_IDLE,
+    RC_MG,     // capture, update or commit on its way to the collars
+    RC_DRAIN,  // shifts already taken still reach the marker window
+    RC_CHECK
+  } rchain_state_e;
 
   rchain_state_e state_q;
-  shift_kind_e kind_q;
-  mg_op_e capture_op_q;
   logic open_q;
-  logic error_q;
-  logic ack_q;
-  logic [WORD_W-1:0] rdata_q;
-  logic [CHAIN_LEN_W-1:0] load_len_q;  // length of the open load
-  logic [CHAIN_LEN_W-1:0] data_count_q;  // data bits shifted since the open
-  logic [1:0] gap_q;
-
-  // SHIFT ENGINE
-  logic [CHAIN_LEN_W-1:0] issue_left_q;
-  logic [WORD_W-1:0] tx_q;
-  logic [WORD_CNT_W-1:0] rx_count_q;
-  logic [WORD_W-1:0] rx_q;
-  logic [MARKER_W-1:0] carry_q;
+  logic [CHAIN_LEN_W-1:0] length_q;
+  logic [COUNT_W-1:0] count_q;
   logic [MARKER_W-1:0] window_q;
-  logic chain_en_q;
-  logic chain_si_q;
+  logic [1:0] gap_q;
+  link_chain_e cmd_q;
+  logic marker_ok_q;
+  logic answer_valid_q;
+  up_chain_t answer_q;
   logic mg_valid_q;
   mg_op_e mg_op_q;
-  logic issue;
-  logic shifts_done;
-  logic [CHAIN_LEN_W-1:0] data_left;
-  logic [CHAIN_LEN_W-1:0] word_bits;
 
-  assign issue = state_q == RC_SHIFT && issue_left_q != '0;
-  assign shifts_done = state_q == RC_SHIFT && issue_left_q == '0 && !chain_en_q;
-  assign data_left = load_len_q - data_count_q;
-  assign word_bits = int'(data_left) > WORD_W ? CHAIN_LEN_W'(WORD_W) : data_left;
+  // SHIFTS
+  // A shift is taken only between commands, so it never meets a capture or
+  // an update.
+  logic shift_take;
+  logic chain_en_q;
+  logic chain_si_q;
+  logic out_valid_q;
+  logic out_data_q;
 
-  // out stream sampling, one cycle behind the issue
+  assign shift_take = shift_i && state_q == RC_IDLE && !cmd_valid_i;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rx_count_q <= '0;
-      rx_q <= '0;
-      window_q <= '0;
+      chain_en_q  <= 1'b0;
+      chain_si_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+      out_data_q  <= 1'b0;
     end else begin
-      if (state_q == RC_IDLE) begin
-        rx_count_q <= '0;
-        rx_q <= '0;
-      end else if (chain_en_q && !boot_sel_i) begin
-        rx_count_q <= rx_count_q + WORD_CNT_W'(1'b1);
-        rx_q[rx_count_q[WORD_CNT_W-2:0]] <= chain_so_i;
-        window_q <= {chain_so_i, window_q[MARKER_W-1:1]};
-      end
+      chain_en_q  <= shift_take;
+      chain_si_q  <= shift_take && shift_data_i;
+      out_valid_q <= chain_en_q;
+      out_data_q  <= chain_en_q && chain_so_i;
     end
   end
 
-  // COMMAND SEQUENCE
+  // COUNT AND MARKER WINDOW
+  logic marker_found;
+  logic [COUNT_W-1:0] expected;
+
+  assign expected = COUNT_W'(length_q) + COUNT_W'(MARKER_W);
+  assign marker_found = count_q == expected && window_q == CHAIN_MARKER;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q  <= '0;
+      window_q <= '0;
+    end else if (cmd_valid_i && !refuse_i && cmd_i inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}) begin
+      count_q  <= '0;
+      window_q <= '0;
+    end else if (chain_en_q) begin
+      if (count_q != COUNT_MAX) begin
+        count_q <= count_q + COUNT_W'(1);
+      end
+      window_q <= {chain_so_i, window_q[MARKER_W-1:1]};
+    end
+  end
+
+  // COMMANDS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= RC_IDLE;
-      kind_q <= KIND_OPEN;
-      capture_op_q <= MG_NONE;
       open_q <= 1'b0;
-      error_q <= 1'b0;
-      ack_q <= 1'b0;
-      rdata_q <= '0;
-      load_len_q <= '0;
-      data_count_q <= '0;
+      length_q <= '0;
       gap_q <= '0;
-      issue_left_q <= '0;
-      tx_q <= '0;
-      carry_q <= '0;
-      chain_en_q <= 1'b0;
-      chain_si_q <= 1'b0;
+      cmd_q <= LCH_OPEN;
+      marker_ok_q <= 1'b0;
+      answer_valid_q <= 1'b0;
+      answer_q <= '0;
       mg_valid_q <= 1'b0;
       mg_op_q <= MG_NONE;
     end else begin
-      ack_q <= 1'b0;
+      answer_valid_q <= 1'b0;
       mg_valid_q <= 1'b0;
       mg_op_q <= MG_NONE;
-      chain_en_q <= issue;
-      chain_si_q <= tx_q[0];
-      if (issue) begin
-        issue_left_q <= issue_left_q - CHAIN_LEN_W'(1'b1);
-        tx_q <= {1'b0, tx_q[WORD_W-1:1]};
-        if (kind_q != KIND_OPEN) begin
-          data_count_q <= data_count_q + CHAIN_LEN_W'(1'b1);
-        end
-      end
 
       case (state_q)
         RC_IDLE: begin
-          if (access.req) begin
-            case (command)
-              CHAIN_OPEN_ALL, CHAIN_OPEN_NEW, CHAIN_OPEN: begin
-                capture_op_q <= command == CHAIN_OPEN_ALL ? MG_CAPTURE_ALL :
-                                command == CHAIN_OPEN_NEW ? MG_CAPTURE_NEW : MG_NONE;
-                open_q <= 1'b0;
-                error_q <= 1'b0;
-                state_q <= RC_LENGTH;
-              end
-              CHAIN_SHIFT: begin
-                if (open_q) begin
-                  kind_q <= KIND_DATA;
-                  issue_left_q <= word_bits;
-                  tx_q <= access.wdata;
-                  state_q <= RC_SHIFT;
-                end else begin
-                  rdata_q <= '0;
-                  state_q <= RC_ACK;
+          if (cmd_valid_i) begin
+            cmd_q <= cmd_i;
+            marker_ok_q <= 1'b0;
+            answer_q <= '{cmd: cmd_i, refused: 1'b1, marker_ok: 1'b0};
+            if (refuse_i) begin
+              answer_valid_q <= 1'b1;
+            end else begin
+              case (cmd_i)
+                LCH_OPEN_ALL, LCH_OPEN_NEW: begin
+                  open_q <= 1'b1;
+                  length_q <= length_i;
+                  mg_valid_q <= 1'b1;
+                  mg_op_q <= cmd_i == LCH_OPEN_ALL ? MG_CAPTURE_ALL : MG_CAPTURE_NEW;
+                  gap_q <= 2'(MG_GAP);
+                  state_q <= RC_MG;
                 end
-              end
-              CHAIN_UPDATE: begin
-                if (open_q) begin
-                  kind_q <= KIND_FILL;
-                  issue_left_q <= data_left;
-                  tx_q <= '0;
-                  state_q <= RC_SHIFT;
-                end else begin
-                  error_q <= 1'b1;
-                  state_q <= RC_ACK;
+                LCH_OPEN: begin
+                  open_q <= 1'b1;
+                  length_q <= length_i;
+                  answer_q.refused <= 1'b0;
+                  answer_valid_q <= 1'b1;
                 end
-              end
-              default: begin
-                open_q  <= 1'b0;
-                state_q <= RC_ACK;
-              end
-            endcase
+                LCH_UPDATE: begin
+                  if (open_q) begin
+                    state_q <= RC_DRAIN;
+                  end else begin
+                    answer_valid_q <= 1'b1;
+                  end
+                end
+                LCH_CLOSE: begin
+                  if (open_q) begin
+                    open_q <= 1'b0;
+                    answer_q.refused <= 1'b0;
+                  end
+                  answer_valid_q <= 1'b1;
+                end
+                LCH_COMMIT: begin
+                  mg_valid_q <= 1'b1;
+                  mg_op_q <= MG_COMMIT;
+                  gap_q <= 2'(MG_GAP);
+                  state_q <= RC_MG;
+                end
+                default: answer_valid_q <= 1'b1;
+              endcase
+            end
           end
         end
 
-        RC_LENGTH: begin
-          if (len_ready) begin
-            load_len_q <= len_total;
-            data_count_q <= '0;
-            state_q <= capture_op_q == MG_NONE ? RC_GAP : RC_CAPTURE;
-            gap_q <= '0;
-          end
-        end
+        RC_DRAIN: state_q <= RC_CHECK;
 
-        RC_CAPTURE: begin
-          mg_valid_q <= 1'b1;
-          mg_op_q <= capture_op_q;
-          gap_q <= 2'(CAPTURE_GAP);
-          state_q <= RC_GAP;
-        end
-
-        RC_GAP: begin
-          gap_q <= gap_q - 2'd1;
-          if (gap_q == '0) begin
-            kind_q <= KIND_OPEN;
-            issue_left_q <= CHAIN_LEN_W'(MARKER_W);
-            tx_q <= WORD_W'(CHAIN_MARKER);
-            state_q <= RC_SHIFT;
-          end
-        end
-
-        RC_SHIFT: begin
-          if (shifts_done) begin
-            case (kind_q)
-              KIND_OPEN: begin
-                carry_q <= rx_q[MARKER_W-1:0];
-                open_q  <= 1'b1;
-                state_q <= RC_ACK;
-              end
-              KIND_DATA: begin
-                rdata_q <= {rx_q[MARKER_W-1:0], carry_q};
-                carry_q <= rx_q[WORD_W-1:MARKER_W];
-                state_q <= RC_ACK;
-              end
-              default: state_q <= RC_CHECK;
-            endcase
-          end
-        end
-
+        // The old contents have left the chain and the marker must follow them exactly.
         RC_CHECK: begin
-          // The old contents have left the chain and the marker must follow them exactly.
-          if (window_q == CHAIN_MARKER) begin
+          open_q <= 1'b0;
+          if (marker_found) begin
+            marker_ok_q <= 1'b1;
             mg_valid_q <= 1'b1;
             mg_op_q <= MG_UPDATE;
-            gap_q <= 2'(CAPTURE_GAP);
-            state_q <= RC_HOLD;
+            gap_q <= 2'(MG_GAP);
+            state_q <= RC_MG;
           end else begin
-            error_q <= 1'b1;
-            state_q <= RC_ACK;
+            answer_q <= '{cmd: cmd_q, refused: 1'b0, marker_ok: 1'b0};
+            answer_valid_q <= 1'b1;
+            state_q <= RC_IDLE;
           end
-          open_q <= 1'b0;
         end
 
-        // The update takes effect in the collars when busy drops, so the
-        // next command or group sees the new repair state.
-        RC_HOLD: begin
+        RC_MG: begin
           gap_q <= gap_q - 2'd1;
           if (gap_q == '0) begin
-            state_q <= RC_ACK;
+            answer_q <= '{cmd: cmd_q, refused: 1'b0, marker_ok: marker_ok_q};
+            answer_valid_q <= 1'b1;
+            state_q <= RC_IDLE;
           end
-        end
-
-        RC_ACK: begin
-          ack_q   <= 1'b1;
-          state_q <= RC_IDLE;
         end
 
         default: state_q <= RC_IDLE;
       endcase
+
+      // A restart of the link abandons every command. A management command
+      // already sent still reaches the collars.
+      if (close_i) begin
+        state_q <= RC_IDLE;
+        open_q <= 1'b0;
+        answer_valid_q <= 1'b0;
+      end
     end
   end
 
-  assign len_restart = state_q == RC_IDLE && access.req && (command == CHAIN_OPEN_ALL
-      || command == CHAIN_OPEN_NEW || command == CHAIN_OPEN);
-
   // OUTPUTS
-  // The loader path bypasses the register sequence bit by bit. It is not yet
-  // driven inside the cluster.
-  assign chain_en_o = boot_sel_i ? boot_en_i : chain_en_q;
-  assign chain_si_o = boot_sel_i ? boot_si_i : chain_si_q;
-  assign boot_so_o = chain_so_i;
+  assign answer_valid_o = answer_valid_q;
+  assign answer_o = answer_q;
+  assign idle_o = state_q == RC_IDLE;
+  assign open_o = open_q;
+  assign out_valid_o = out_valid_q;
+  assign out_data_o = out_data_q;
   assign mg_valid_o = mg_valid_q;
   assign mg_op_o = mg_op_q;
-
-  assign access.busy = !rst_n || state_q != RC_IDLE;
-  assign access.ack = ack_q;
-  assign access.rdata = rdata_q;
-  assign access.open = open_q;
-  assign access.error = error_q;
-  assign access.length = length_q;
+  assign chain_en_o = chain_en_q;
+  assign chain_si_o = chain_si_q;
 
 endmodule

@@ -16,6 +16,7 @@ module tj_march_chk
     input type_entry_t                entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       abort,
+    input logic                       hold,
     input logic                       busy,
     input logic                       done,
     input logic                       op_valid,
@@ -50,6 +51,7 @@ module tj_march_chk
   section_t                 chosen;
   march_elem_t              running;
   logic                     start_accept;
+  logic                     hold_q;  // hold of the walk cycle behind the outputs
 
   assign start_accept = start & ~busy;
   assign chosen = sections[section];
@@ -61,6 +63,14 @@ module tj_march_chk
     end
     return int'(element.op_count) * rows * cols;
   endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,15 +99,18 @@ module tj_march_chk
               lead_left_q <= lead_left_q - 1;
             end
           end
+          // a held cycle of a march element issues nothing and counts nothing
           TRACK_RUN: begin
-            if (cycles_left_q > 1) begin
-              cycles_left_q <= cycles_left_q - 1;
-            end else if (element_q == last_q) begin
-              track_q <= TRACK_TAIL;
-            end else begin
-              element_q     <= element_q + ELEM_W'(1);
-              entering_q    <= 1'b1;
-              cycles_left_q <= cycles_of(elem[element_q+ELEM_W'(1)], rows_q, cols_q);
+            if (!hold_q || running.pause) begin
+              if (cycles_left_q > 1) begin
+                cycles_left_q <= cycles_left_q - 1;
+              end else if (element_q == last_q) begin
+                track_q <= TRACK_TAIL;
+              end else begin
+                element_q     <= element_q + ELEM_W'(1);
+                entering_q    <= 1'b1;
+                cycles_left_q <= cycles_of(elem[element_q+ELEM_W'(1)], rows_q, cols_q);
+              end
             end
           end
           default: track_q <= TRACK_IDLE;
@@ -150,7 +163,9 @@ module tj_march_chk
   a_lead_idle :
   assert property (@(posedge clk) disable iff (!rst_n) track_q == TRACK_LEAD |-> !op_valid && !done);
   a_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) track_q == TRACK_RUN && !running.pause |-> op_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) track_q == TRACK_RUN && !running.pause && !hold_q |-> op_valid);
+  a_hold_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) track_q == TRACK_RUN && !running.pause && hold_q |-> !op_valid);
   a_pause_exact :
   assert property (@(posedge clk) disable iff (!rst_n) track_q == TRACK_RUN && running.pause |-> !op_valid);
   a_tail_done :
@@ -167,13 +182,14 @@ endmodule
 bind tj_march tj_march_chk u_march_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .elem      (prog.elem),
-    .sections  (prog.section),
+    .elem      (elem_i),
+    .sections  (section_i),
     .start     (ctl.start),
     .section   (ctl.section),
     .row_map   (ctl.row_map),
     .entry     (ctl.entry),
     .abort     (ctl.abort),
+    .hold      (ctl.hold),
     .busy      (ctl.busy),
     .done      (ctl.done),
     .op_valid  (ctl.op_valid),
