@@ -64,8 +64,9 @@ def benches(suite=""):
 def compile_bench(build, name, files, top, extra, threads):
     mdir = build / name
     mdir.mkdir(parents=True, exist_ok=True)
+    # configuration arguments come first: they name the RTL file list that the testbench packages need
     cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(threads), "--build-jobs", str(threads),
-           "-Mdir", str(mdir), "-o", "sim", "--top-module", top, "-f", str(files.relative_to(ROOT)), *extra]
+           "-Mdir", str(mdir), "-o", "sim", "--top-module", top, *extra, "-f", str(files.relative_to(ROOT))]
     code, secs = run(cmd, mdir / "compile.log", BUILD_TIMEOUT)
     return name, code == 0 and (mdir / "sim").exists(), secs
 

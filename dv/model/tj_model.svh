@@ -341,6 +341,7 @@ class tj_model;
       bits.push_back(st.col_en[j]);
       for (int k = 0; k < BIT_W; k++) bits.push_back(st.col_bit[j][k]);
     end
+    if (e.spare_rows == 0 && e.spare_cols == 0) bits.push_back(1'b0);  // pad flop, holds no repair
   endfunction
 
   // A cluster's chain contents in stream order (slot 0, the last collar, first), taken from

@@ -36,6 +36,8 @@ localparam int STATUS_BUSY = 0;
 localparam int STATUS_DONE = 1;
 localparam int STATUS_ERROR = 2;
 localparam int STATUS_REPAIR_DONE = 3;
+localparam int STATUS_BOOT_BUSY = 4;
+localparam int STATUS_FUSE_BUSY = 5;
 
 function automatic bit [15:0] result_addr(int cluster, int mem);
   return REG_RESULT + 16'(4 * (32 * cluster + mem));

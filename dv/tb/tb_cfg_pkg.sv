@@ -3,6 +3,16 @@ package tb_cfg_pkg;
 
   localparam int MAP_W = MAX_CLUSTERS * MAX_MEMS * TYPE_W;
 
+  // BUILD
+  // The default build has the TAP, the fuse controller and loader, and the diagnosis log.
+`ifdef TB_BUILD_FULL
+  localparam bit HAS_OPTIONS = 1;
+  localparam string BUILD = "full";
+`else
+  localparam bit HAS_OPTIONS = 0;
+  localparam string BUILD = "min";
+`endif
+
   function automatic type_entry_t entry(int addr_bits, int width, int col_bits, int latency, int rows,
                                         int cols, bit col_high, int key, int weight);
     type_entry_t e;
@@ -44,24 +54,23 @@ package tb_cfg_pkg;
     return tj_dv_pkg::mix_types(MIX);
   endfunction
 `elsif TB_CONFIG_FULL
-  localparam string CONFIG = "full";
+  // Every cluster has the same layout, so one compiled collar serves each position.
+  localparam string CONFIG = "fullsize";
   localparam bit IS_MIX = 0;
   localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_A;
   localparam int N_CLUSTERS = 32;
   localparam int N_MEMS = 32;
   function automatic logic [127:0] layout(int cluster);
-    return 128'h7654_3210_7654_3210_7654_3210_7654_3210;
+    return 128'h1054_3210_5432_1054_3210_5432_1054_3210;
   endfunction
   function automatic type_entry_t [TYPES-1:0] type_reset();
     type_entry_t [TYPES-1:0] t = '0;
     t[0] = entry(8, 8, 2, 1, 2, 1, 0, 'h15, 2);
-    t[1] = entry(9, 144, 3, 2, 4, 2, 1, 'h2a, 6);
-    t[2] = entry(10, 40, 4, 3, 1, 2, 0, 'h00, 4);
-    t[3] = entry(8, 16, 2, 2, 0, 0, 0, 'h00, 1);
-    t[4] = entry(9, 72, 3, 3, 4, 0, 1, 'h3f, 3);
-    t[5] = entry(8, 33, 2, 1, 3, 2, 0, 'h05, 2);
-    t[6] = entry(12, 72, 3, 2, 4, 2, 0, 'h0a4, 5);
-    t[7] = entry(11, 24, 4, 1, 2, 2, 1, 'h011, 3);
+    t[1] = entry(8, 16, 2, 2, 4, 2, 0, 'h2a, 3);
+    t[2] = entry(8, 32, 2, 3, 1, 2, 0, 'h00, 2);
+    t[3] = entry(8, 16, 2, 2, 0, 0, 0, 'h00, 1);  // no spares
+    t[4] = entry(8, 24, 2, 3, 4, 0, 1, 'h3f, 2);
+    t[5] = entry(8, 33, 2, 1, 3, 2, 0, 'h05, 3);
     return t;
   endfunction
 `elsif TB_CONFIG_WIDE

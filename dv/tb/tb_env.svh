@@ -3,6 +3,9 @@ class tb_env;
   string test_name;
   tb_apb_agent apb;
   virtual tb_sys_if sys;
+  virtual tb_reset_if resets;
+  virtual tb_link_if links;
+  virtual tb_jtag_if jtag;
   tb_scoreboard board = new();
   tb_program prog;
   type_entry_t types[TYPES];
@@ -18,6 +21,9 @@ class tb_env;
   function new(string test_name, virtual tb_apb_if apb_vif, virtual tb_sys_if sys);
     this.test_name = test_name;
     this.sys = sys;
+    resets = reset_vif;
+    links = link_vif;
+    jtag = jtag_vif;
     apb = new(apb_vif);
     foreach (types[t]) types[t] = TYPE_RESET[t];
     for (int c = 0; c < N_CLUSTERS; c++) enables[c] = 32'((64'd1 << N_MEMS) - 1);
@@ -69,13 +75,116 @@ class tb_env;
   endfunction
 
   // RESET
+  // The system reset reaches every block at once. Tests wait until every link is up and, with
+  // fuses, until boot has ended, because START and chain access are refused before that.
   task reset(int cycles = 4);
     sys.rst_n <= 1'b0;
     active.delete();
     repeat (cycles) @(sys.cb);
     sys.rst_n <= 1'b1;
     @(sys.cb);
+    clear_logs();
+    wait_ready();
   endtask
+
+  task wait_ready(int max_cycles = 4000);
+    bit [31:0] status;
+    int waited = 0;
+    while (!all_ready(N_CLUSTERS) && waited < max_cycles) begin
+      @(sys.cb);
+      waited++;
+    end
+    if (!all_ready(N_CLUSTERS)) begin
+      fail($sformatf("links not ready %0d cycles after reset", max_cycles));
+      return;
+    end
+    idle(4);
+    if (!HAS_OPTIONS) return;
+    do begin
+      apb.read(REG_STATUS, status);
+      waited += 10;
+      if (status[STATUS_BOOT_BUSY]) idle(20);
+    end while (status[STATUS_BOOT_BUSY] && waited < 40 * max_cycles);
+    check(!status[STATUS_BOOT_BUSY], "boot still busy long after reset");
+  endtask
+
+  // Reset of one block alone, from a concurrent thread: low after delay cycles, for length cycles.
+  task pulse_reset(tb_block_e block, int index, int delay, int length);
+    fork
+      begin
+        repeat (delay) @(sys.cb);
+        drive_reset(block, index, 1'b0);
+        repeat (length) @(sys.cb);
+        drive_reset(block, index, 1'b1);
+      end
+    join_none
+  endtask
+
+  // A cluster reset alone clears the repairs of that cluster only.
+  function void drive_reset(tb_block_e block, int index, logic value);
+    if (block == BLOCK_CLUSTER && !value) for (int m = 0; m < N_MEMS; m++) active.delete(number(index, m));
+    case (block)
+      BLOCK_HUB: resets.hub_rst_n <= value;
+      BLOCK_CLUSTER: resets.cluster_rst_n[index] <= value;
+      BLOCK_DOWN_PIPE: resets.down_pipe_rst_n[index] <= value;
+      default: resets.up_pipe_rst_n[index] <= value;
+    endcase
+  endfunction
+
+  // LINK HOOKS
+  // Stage counts may change only while the link pipes are in reset.
+  function void set_stages(int down, int up, int cluster = -1);
+    for (int c = 0; c < N_CLUSTERS; c++)
+      if (cluster < 0 || c == cluster) begin
+        links.stages_down[c] = down;
+        links.stages_up[c] = up;
+      end
+  endfunction
+
+  function int stages_down(int cluster = 0);
+    return links.stages_down[cluster];
+  endfunction
+
+  function int stages_up(int cluster = 0);
+    return links.stages_up[cluster];
+  endfunction
+
+  // Beats in consecutive cycles from the next edge, each in place of what the link delivers.
+  task inject_beats(bit up, int cluster, link_beat_t beats[$]);
+    foreach (beats[k]) begin
+      @(sys.cb);
+      if (up) begin
+        links.up_inject[cluster] <= 1'b1;
+        links.up_beat[cluster] <= beats[k];
+      end else begin
+        links.down_inject[cluster] <= 1'b1;
+        links.down_beat[cluster] <= beats[k];
+      end
+    end
+    @(sys.cb);
+    if (up) links.up_inject[cluster] <= 1'b0;
+    else links.down_inject[cluster] <= 1'b0;
+  endtask
+
+  // Message beats, and with chain set the chain bits, removed for some cycles from the next edge.
+  task drop_beats(bit up, int cluster, int cycles, bit chain = 0);
+    @(sys.cb);
+    if (up && !chain) links.up_drop[cluster] <= 1'b1;
+    if (up && chain) links.up_bit_drop[cluster] <= 1'b1;
+    if (!up && !chain) links.down_drop[cluster] <= 1'b1;
+    if (!up && chain) links.down_shift_drop[cluster] <= 1'b1;
+    repeat (cycles) @(sys.cb);
+    if (up && !chain) links.up_drop[cluster] <= 1'b0;
+    if (up && chain) links.up_bit_drop[cluster] <= 1'b0;
+    if (!up && !chain) links.down_drop[cluster] <= 1'b0;
+    if (!up && chain) links.down_shift_drop[cluster] <= 1'b0;
+  endtask
+
+  function void chain_fault(int cluster, tb_chain_fault_e fault, bit stuck = 0);
+    links.chain_break[cluster] = fault == CHAIN_BROKEN;
+    links.chain_stuck[cluster] = stuck;
+    links.chain_extra[cluster] = fault == CHAIN_EXTRA_FLOP;
+  endfunction
 
   task idle(int cycles);
     repeat (cycles) @(sys.cb);
@@ -217,6 +326,7 @@ class tb_env;
         stream.push_back(st.col_en[j]);
         for (int b = 0; b < BIT_W; b++) stream.push_back(st.col_bit[j][b]);
       end
+      if (e.spare_rows == 0 && e.spare_cols == 0) stream.push_back(1'b0);  // pad flop
     end
   endfunction
 
@@ -234,6 +344,7 @@ class tb_env;
         st.col_en[j] = stream[k++];
         for (int b = 0; b < BIT_W; b++) st.col_bit[j][b] = stream[k++];
       end
+      if (e.spare_rows == 0 && e.spare_cols == 0) k++;
       states[num] = st;
     end
   endfunction
@@ -335,6 +446,12 @@ class tb_env;
                                             apb.first_problem));
     if (board.problems.size() != 0)
       fail($sformatf("%0d port sequence mismatches, first: %s", board.problems.size(), board.problems[0]));
+    if (tb_power_pkg::violations != 0)
+      fail($sformatf("%0d cycles of real power above the budget, first at %s", tb_power_pkg::violations,
+                     tb_power_pkg::first_violation));
+    $display("[%0d] real power at the collars: peak %0d (budget %0d), %0d cycles with groups, %0d unreserved", cycle,
+             tb_power_pkg::peak, tb_power_pkg::peak_budget, tb_power_pkg::active_cycles,
+             tb_power_pkg::unreserved_cycles);
     $display("[%0d] checked %0d port sections (%0d operations), %0d APB transfers", cycle, board.checked_sections,
              board.checked_ops, apb.transfers);
     if (failures == 0) begin

@@ -3,9 +3,26 @@ package tb_env_pkg;
   import tj_dv_pkg::*;
   import tb_sram_pkg::*;
   import tb_cfg_pkg::*;
+  import tb_link_pkg::*;
 
   virtual tb_func_if func_vifs[int];
+  virtual tb_reset_if reset_vif;
+  virtual tb_link_if link_vif;
+  virtual tb_jtag_if jtag_vif;
   cmd_t cmd_now[N_CLUSTERS];  // each cluster's command bus in the current cycle
+
+  typedef enum {
+    BLOCK_HUB,
+    BLOCK_CLUSTER,  // with its collars
+    BLOCK_DOWN_PIPE,
+    BLOCK_UP_PIPE
+  } tb_block_e;
+
+  typedef enum {
+    CHAIN_INTACT,
+    CHAIN_BROKEN,  // chain_so_i stuck
+    CHAIN_EXTRA_FLOP  // one bit longer than the type table says
+  } tb_chain_fault_e;
 
 `include "tb_apb_agent.svh"
 `include "tb_program.svh"

@@ -2,6 +2,9 @@ module tb_top;
   import tj_pkg::*;
   import tb_cfg_pkg::*;
 
+  localparam int LINK_VALID_W = 2;
+  localparam int LINK_BUS_W = LINK_W + 1;  // beat and chain bit
+
   // CLOCK AND CYCLE COUNT
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -9,31 +12,41 @@ module tb_top;
 
   tb_apb_if apb (clk);
   tb_sys_if sys (clk);
+  tb_reset_if resets (clk);
+  tb_link_if links (clk);
+  tb_jtag_if jtag ();
 
-  // TOP-LEVEL WIRES
-  logic [N_CLUSTERS-1:0][CMD_W-1:0]         cl_cmd;
-  logic [N_CLUSTERS*N_MEMS-1:0][RESP_W-1:0] cl_resp;
-  logic [N_CLUSTERS-1:0]                    cl_chain_en;
-  logic [N_CLUSTERS-1:0]                    cl_chain_si;
-  logic [N_CLUSTERS-1:0]                    cl_chain_so;
-  logic                                     tdo;
-  logic                                     tdo_en;
-  logic                                     fuse_rd;
-  logic [6:0]                               fuse_raddr;
-  logic                                     fuse_pgm;
-  logic [11:0]                              fuse_paddr;
+  // BLOCK RESETS
+  logic                  hub_rst_n;
+  logic [N_CLUSTERS-1:0] cluster_rst_n;
+  logic [N_CLUSTERS-1:0] down_pipe_rst_n;
+  logic [N_CLUSTERS-1:0] up_pipe_rst_n;
+
+  assign hub_rst_n = sys.rst_n & resets.hub_rst_n;
+
+  // HUB
+  logic [N_CLUSTERS-1:0][LINK_VALID_W-1:0] link_dn_valid;
+  logic [N_CLUSTERS-1:0][  LINK_BUS_W-1:0] link_dn_data;
+  logic [N_CLUSTERS-1:0][LINK_VALID_W-1:0] link_up_valid;
+  logic [N_CLUSTERS-1:0][  LINK_BUS_W-1:0] link_up_data;
+  cmd_t [N_CLUSTERS-1:0]                   cluster_cmd;
+  logic                                    fuse_rd;
+  logic [6:0]                              fuse_raddr;
+  logic [31:0]                             fuse_rdata;
+  logic                                    fuse_pgm;
+  logic [11:0]                             fuse_paddr;
 
   tj_top #(
       .N_CLUSTERS(N_CLUSTERS),
       .N_MEMS(N_MEMS),
       .TYPE_MAP(TYPE_MAP),
       .TYPE_RESET(TYPE_RESET),
-      .HAS_TAP(0),
-      .HAS_FUSE(0),
-      .HAS_DIAG(0)
+      .HAS_TAP(HAS_OPTIONS),
+      .HAS_FUSE(HAS_OPTIONS),
+      .HAS_DIAG(HAS_OPTIONS)
   ) dut (
       .clk(clk),
-      .rst_n(sys.rst_n),
+      .rst_n(hub_rst_n),
       .psel(apb.psel),
       .penable(apb.penable),
       .pwrite(apb.pwrite),
@@ -44,42 +57,182 @@ module tb_top;
       .prdata(apb.prdata),
       .pready(apb.pready),
       .pslverr(apb.pslverr),
-      .tck(1'b0),
-      .trst_n(1'b0),
-      .tms(1'b1),
-      .tdi(1'b0),
-      .tdo(tdo),
-      .tdo_en(tdo_en),
+      .tck(jtag.tck),
+      .trst_n(jtag.trst_n),
+      .tms(jtag.tms),
+      .tdi(jtag.tdi),
+      .tdo(jtag.tdo),
+      .tdo_en(jtag.tdo_en),
       .fuse_rd(fuse_rd),
       .fuse_raddr(fuse_raddr),
-      .fuse_rdata(32'h0),
+      .fuse_rdata(fuse_rdata),
       .fuse_pgm(fuse_pgm),
       .fuse_paddr(fuse_paddr),
       .repair_done(sys.repair_done),
       .irq(sys.irq),
-      .cl_cmd(cl_cmd),
-      .cl_resp(cl_resp),
-      .cl_chain_en(cl_chain_en),
-      .cl_chain_si(cl_chain_si),
-      .cl_chain_so(cl_chain_so)
+      .link_dn_valid(link_dn_valid),
+      .link_dn_data(link_dn_data),
+      .link_up_valid(link_up_valid),
+      .link_up_data(link_up_data)
   );
 
-  // NO APB TRANSFER IN RESET
-  no_ready_in_reset: assert property (@(posedge clk) !sys.rst_n && $past(!sys.rst_n) |-> apb.pready !== 1'b1);
+  // EFUSE
+`ifdef TB_BUILD_FULL
+  tb_fuse_model fuse (
+      .clk(clk),
+      .rd(fuse_rd),
+      .raddr(fuse_raddr),
+      .rdata(fuse_rdata),
+      .pgm(fuse_pgm),
+      .paddr(fuse_paddr)
+  );
+`else
+  assign fuse_rdata = '0;
 
   // LEFT-OUT UNITS
-  idle_outputs: assert property (@(posedge clk) sys.rst_n |-> !tdo && !tdo_en && !fuse_rd && !fuse_pgm);
+  idle_outputs : assert property (@(posedge clk) hub_rst_n |-> !jtag.tdo && !jtag.tdo_en && !fuse_rd && !fuse_pgm);
+`endif
+
+  // NO APB TRANSFER IN RESET
+  no_ready_in_reset : assert property (@(posedge clk) !hub_rst_n && $past(!hub_rst_n) |-> apb.pready !== 1'b1);
+
+  // REAL POWER
+  tb_power_check power_check (
+      .clk(clk),
+      .rst_n(hub_rst_n),
+      .psel(apb.psel),
+      .penable(apb.penable),
+      .pwrite(apb.pwrite),
+      .paddr(apb.paddr),
+      .pwdata(apb.pwdata),
+      .pstrb(apb.pstrb),
+      .pready(apb.pready),
+      .pslverr(apb.pslverr),
+      .cluster_rst_n(cluster_rst_n),
+      .cmd(cluster_cmd)
+  );
+
+  // HUB LINK STATE
+  always @(posedge clk) begin
+    if (!hub_rst_n) tb_link_pkg::hub_reset(N_CLUSTERS);
+    else
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (link_dn_valid[c][0]) tb_link_pkg::hub_sent(c, link_dn_data[c][LINK_W-1:0]);
+        if (link_up_valid[c][0]) begin
+          tb_link_pkg::hub_received(c, tb_sram_pkg::cycle, link_up_data[c][LINK_W-1:0]);
+          tb_link_pkg::log_beat(1, c, tb_sram_pkg::cycle, link_up_data[c][LINK_W-1:0]);
+        end
+      end
+  end
 
   // CLUSTERS
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
-    logic [N_MEMS:0] chain;
-    cmd_t            cmd_q;  // command of the previous cycle, in force on the memory ports now
+    logic [LINK_STAGES_MAX:0][LINK_VALID_W-1:0] down_valid_at;  // output of the pipe of each stage count
+    logic [LINK_STAGES_MAX:0][  LINK_BUS_W-1:0] down_data_at;
+    logic [LINK_STAGES_MAX:0][LINK_VALID_W-1:0] up_valid_at;
+    logic [LINK_STAGES_MAX:0][  LINK_BUS_W-1:0] up_data_at;
+    logic [LINK_VALID_W-1:0]                    down_valid;
+    logic [  LINK_BUS_W-1:0]                    down_data;
+    logic [LINK_VALID_W-1:0]                    cluster_up_valid;
+    logic [  LINK_BUS_W-1:0]                    cluster_up_data;
+    logic [LINK_VALID_W-1:0]                    hub_up_valid;
+    logic [  LINK_BUS_W-1:0]                    hub_up_data;
+    logic [N_MEMS-1:0][RESP_W-1:0]              resp;
+    logic                                       chain_en;
+    logic [N_MEMS:0]                            chain;
+    logic                                       chain_so;
+    logic                                       extra_q;
+    logic                                       repair_done;
+    cmd_t                                       cmd_q;  // command of the previous cycle, in force on the memory ports now
 
-    assign chain[0] = cl_chain_si[c];
-    assign cl_chain_so[c] = chain[N_MEMS];
-    always @(posedge clk) cmd_q <= cl_cmd[c];
-    always @(posedge clk) tb_env_pkg::cmd_now[c] = cl_cmd[c];
+    assign cluster_rst_n[c] = sys.rst_n & resets.cluster_rst_n[c];
+    assign down_pipe_rst_n[c] = sys.rst_n & resets.down_pipe_rst_n[c];
+    assign up_pipe_rst_n[c] = sys.rst_n & resets.up_pipe_rst_n[c];
 
+    // LINK PIPES
+    // One pipe per stage count and direction, so one build serves every count.
+    for (genvar s = 0; s <= LINK_STAGES_MAX; s++) begin : g_stages
+      tj_link_pipe #(
+          .STAGES (s),
+          .VALID_W(LINK_VALID_W),
+          .DATA_W (LINK_BUS_W)
+      ) down_pipe (
+          .clk(clk),
+          .rst_n(down_pipe_rst_n[c]),
+          .valid_i(link_dn_valid[c]),
+          .data_i(link_dn_data[c]),
+          .valid_o(down_valid_at[s]),
+          .data_o(down_data_at[s])
+      );
+
+      tj_link_pipe #(
+          .STAGES (s),
+          .VALID_W(LINK_VALID_W),
+          .DATA_W (LINK_BUS_W)
+      ) up_pipe (
+          .clk(clk),
+          .rst_n(up_pipe_rst_n[c]),
+          .valid_i(cluster_up_valid),
+          .data_i(cluster_up_data),
+          .valid_o(up_valid_at[s]),
+          .data_o(up_data_at[s])
+      );
+    end
+
+    // DELIVERY HOOKS
+    always_comb begin
+      down_valid = down_valid_at[links.stages_down[c]];
+      down_data = down_data_at[links.stages_down[c]];
+      if (links.down_drop[c]) down_valid[0] = 1'b0;
+      if (links.down_shift_drop[c]) down_valid[1] = 1'b0;
+      if (links.down_inject[c]) begin
+        down_valid[0] = 1'b1;
+        down_data[LINK_W-1:0] = links.down_beat[c];
+      end
+    end
+
+    always_comb begin
+      hub_up_valid = up_valid_at[links.stages_up[c]];
+      hub_up_data = up_data_at[links.stages_up[c]];
+      if (links.up_drop[c]) hub_up_valid[0] = 1'b0;
+      if (links.up_bit_drop[c]) hub_up_valid[1] = 1'b0;
+      if (links.up_inject[c]) begin
+        hub_up_valid[0] = 1'b1;
+        hub_up_data[LINK_W-1:0] = links.up_beat[c];
+      end
+    end
+
+    assign link_up_valid[c] = hub_up_valid;
+    assign link_up_data[c] = hub_up_data;
+
+    always @(posedge clk) if (cluster_rst_n[c] && down_valid[0]) tb_link_pkg::log_beat(0, c, tb_sram_pkg::cycle, down_data[LINK_W-1:0]);
+
+    // CLUSTER CONTROLLER
+    tj_cluster #(
+        .N_MEMS(N_MEMS)
+    ) cluster (
+        .clk(clk),
+        .rst_n(cluster_rst_n[c]),
+        .dn_valid_i(down_valid),
+        .dn_data_i(down_data),
+        .up_valid_o(cluster_up_valid),
+        .up_data_o(cluster_up_data),
+        .cmd_o(cluster_cmd[c]),
+        .resp_i(resp),
+        .chain_en_o(chain_en),
+        .chain_si_o(chain[0]),
+        .chain_so_i(chain_so),
+        .repair_done_o(repair_done)
+    );
+
+    // CHAIN FAULTS
+    always @(posedge clk) if (chain_en) extra_q <= chain[N_MEMS];
+    assign chain_so = links.chain_break[c] ? links.chain_stuck[c] : links.chain_extra[c] ? extra_q : chain[N_MEMS];
+
+    always @(posedge clk) cmd_q <= cluster_cmd[c];
+    always @(posedge clk) tb_env_pkg::cmd_now[c] = cluster_cmd[c];
+
+    // COLLARS AND MEMORIES
     for (genvar m = 0; m < N_MEMS; m++) begin : g_mem
       localparam int NUMBER = c * MAX_MEMS + m;
       localparam type_entry_t ENTRY = TYPE_RESET[type_of(c, m)];
@@ -117,13 +270,13 @@ module tb_top;
           .MEM_INDEX(m)
       ) collar (
           .clk(clk),
-          .rst_n(sys.rst_n),
-          .cmd_i(cl_cmd[c]),
-          .resp_o(cl_resp[c*N_MEMS+m]),
-          .chain_en_i(cl_chain_en[c]),
+          .rst_n(cluster_rst_n[c]),
+          .cmd_i(cluster_cmd[c]),
+          .resp_o(resp[m]),
+          .chain_en_i(chain_en),
           .chain_si_i(chain[m]),
           .chain_so_o(chain[m+1]),
-          .repair_done_i(sys.repair_done),
+          .repair_done_i(repair_done),
           .func_ce_i(func.ce),
           .func_we_i(func.we),
           .func_addr_i(func.addr[ADDR_BITS-1:0]),
@@ -142,7 +295,6 @@ module tb_top;
       );
 
       tj_mem_model #(
-          .NUMBER(NUMBER),
           .ADDR_BITS(ADDR_BITS),
           .WIDTH(WIDTH),
           .COL_BITS(int'(ENTRY.col_bits)),
@@ -153,6 +305,7 @@ module tb_top;
           .SPARE_COLS(int'(ENTRY.spare_cols))
       ) mem (
           .clk(clk),
+          .number(NUMBER),
           .ce(mem_ce),
           .we(mem_we),
           .addr(mem_addr),
@@ -169,13 +322,22 @@ module tb_top;
       initial tb_env_pkg::func_vifs[NUMBER] = func;
 
       // MEMORY PORT IDLE IN RESET
-      idle_in_reset: assert property (@(posedge clk) !sys.rst_n && $past(!sys.rst_n) |-> mem_ce === 1'b0);
+      idle_in_reset : assert property (@(posedge clk) !cluster_rst_n[c] && $past(!cluster_rst_n[c]) |-> mem_ce === 1'b0);
     end
   end
 
   // TEST
   initial begin
     tb_tests_pkg::tb_runner runner;
+    int count;
+    if ($value$plusargs("stages_dn=%d", count)) foreach (links.stages_down[c]) links.stages_down[c] = count;
+    if ($value$plusargs("stages_up=%d", count)) foreach (links.stages_up[c]) links.stages_up[c] = count;
+    foreach (links.stages_down[c])
+      if (!(links.stages_down[c] inside {[0 : LINK_STAGES_MAX]} && links.stages_up[c] inside {[0 : LINK_STAGES_MAX]}))
+        $fatal(1, "link stage count out of range 0 to %0d", LINK_STAGES_MAX);
+    tb_env_pkg::reset_vif = resets;
+    tb_env_pkg::link_vif = links;
+    tb_env_pkg::jtag_vif = jtag;
     runner = new(apb, sys);
     runner.run();
   end

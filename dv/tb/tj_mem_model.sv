@@ -2,7 +2,6 @@ module tj_mem_model
   import tj_pkg::*;
   import tb_sram_pkg::*;
 #(
-    parameter int NUMBER = 0,  // cluster * 32 + index
     parameter int ADDR_BITS = 8,
     parameter int WIDTH = 8,
     parameter int COL_BITS = 2,
@@ -13,6 +12,7 @@ module tj_mem_model
     parameter int SPARE_COLS = 0
 ) (
     input  logic                                      clk,
+    input  int                                        number,  // cluster * 32 + index
     input  logic                                      ce,
     input  logic                                      we,
     input  logic [ADDR_BITS-1:0]                      addr,
@@ -31,7 +31,9 @@ module tj_mem_model
   logic [LATENCY-1:0][WIDTH-1:0] pipe;
   repair_port_t repair;
 
-  initial begin
+  // The memory number is a port, so memories of one geometry share one compiled model. The
+  // model registers at the first edge, before any test can reach it.
+  function automatic void register();
     type_entry_t e;
     e = '0;
     e.addr_bits = 4'(ADDR_BITS);
@@ -42,9 +44,9 @@ module tj_mem_model
     e.spare_cols = 2'(SPARE_COLS);
     e.col_high = COL_HIGH;
     e.row_key = 11'(ROW_KEY);
-    sram = new(NUMBER, e);
-    srams[NUMBER] = sram;
-  end
+    sram = new(number, e);
+    srams[number] = sram;
+  endfunction
 
   assign repair = '{rr_en: rr_en, rr_addr: rr_addr, rc_en: rc_en, rc_bit: rc_bit};
 
@@ -53,6 +55,7 @@ module tj_mem_model
   // after the read was sampled.
   always @(posedge clk) begin
     logic [WIDTH-1:0] word;
+    if (sram == null) register();
     sram.repair_now = repair;
     if (ce === 1'b1) begin
       if (we === 1'b1) begin

@@ -1,0 +1,45 @@
+interface tb_link_if (
+    input logic clk
+);
+  import tj_pkg::*;
+
+  // STAGE COUNTS
+  // Read every cycle by the output selects, so change them only while the link is in reset.
+  int         stages_down[MAX_CLUSTERS];
+  int         stages_up[MAX_CLUSTERS];
+
+  // BEAT HOOKS
+  // Applied where the link is delivered: at the cluster's input downstream and at the hub's
+  // input upstream, so their timing does not depend on the stage count.
+  logic       down_inject[MAX_CLUSTERS];  // beat below replaces the delivered one
+  link_beat_t down_beat[MAX_CLUSTERS];
+  logic       down_drop[MAX_CLUSTERS];  // delivered message beat removed
+  logic       down_shift_drop[MAX_CLUSTERS];  // delivered chain shift removed
+  logic       up_inject[MAX_CLUSTERS];
+  link_beat_t up_beat[MAX_CLUSTERS];
+  logic       up_drop[MAX_CLUSTERS];
+  logic       up_bit_drop[MAX_CLUSTERS];  // chain bit leaving the chain removed
+
+  // CHAIN FAULTS
+  logic       chain_break[MAX_CLUSTERS];  // chain_so_i held at chain_stuck
+  logic       chain_stuck[MAX_CLUSTERS];
+  logic       chain_extra[MAX_CLUSTERS];  // one more shift flop before chain_so_i
+
+  initial begin
+    foreach (stages_down[c]) begin
+      stages_down[c] = 0;
+      stages_up[c] = 0;
+      down_inject[c] = 1'b0;
+      down_beat[c] = '0;
+      down_drop[c] = 1'b0;
+      down_shift_drop[c] = 1'b0;
+      up_inject[c] = 1'b0;
+      up_beat[c] = '0;
+      up_drop[c] = 1'b0;
+      up_bit_drop[c] = 1'b0;
+      chain_break[c] = 1'b0;
+      chain_stuck[c] = 1'b0;
+      chain_extra[c] = 1'b0;
+    end
+  end
+endinterface

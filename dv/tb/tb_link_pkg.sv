@@ -1,0 +1,106 @@
+package tb_link_pkg;
+  import tj_pkg::*;
+
+  typedef struct {
+    longint unsigned cycle;
+    link_beat_t      beat;
+  } tb_beat_t;
+
+  typedef struct {
+    longint unsigned         cycle;  // of the first beat
+    int                      op;
+    int                      beats;
+    bit [LINK_PAYLOAD_W-1:0] payload;
+  } tb_message_t;
+
+  // BEAT LOGS
+  // Message beats as delivered: downstream at the cluster's input, upstream at the hub's input.
+  tb_beat_t down_log[MAX_CLUSTERS][$];
+  tb_beat_t up_log[MAX_CLUSTERS][$];
+  bit record = 1;
+
+  function automatic void clear_logs();
+    foreach (down_log[c]) begin
+      down_log[c].delete();
+      up_log[c].delete();
+    end
+  endfunction
+
+  function automatic void log_beat(bit up, int cluster, longint unsigned cycle, link_beat_t beat);
+    tb_beat_t entry;
+    if (!record) return;
+    entry.cycle = cycle;
+    entry.beat = beat;
+    if (up) up_log[cluster].push_back(entry);
+    else down_log[cluster].push_back(entry);
+  endfunction
+
+  function automatic int opcode_of(link_beat_t beat);
+    return beat.first ? int'(beat.data[LINK_DATA_W-1-:LINK_OP_W]) : -1;
+  endfunction
+
+  // Messages of one log in order. A later beat joins the message before it only in the next
+  // cycle, so a cut-off message keeps the beats it got and an orphan beat is left out.
+  function automatic void messages(tb_beat_t log[$], ref tb_message_t out[$]);
+    longint unsigned last = 0;
+    out.delete();
+    foreach (log[k]) begin
+      tb_message_t message;
+      if (log[k].beat.first) begin
+        message.cycle = log[k].cycle;
+        message.op = opcode_of(log[k].beat);
+        message.beats = 1;
+        message.payload = '0;
+        message.payload[LINK_HEAD_W-1:0] = log[k].beat.data[LINK_HEAD_W-1:0];
+        out.push_back(message);
+      end else if (out.size() != 0 && log[k].cycle == last + 1 && out[$].beats < LINK_MAX_BEATS) begin
+        message = out[$];
+        message.payload[LINK_HEAD_W+LINK_BODY_W*(message.beats-1)+:LINK_BODY_W] = log[k].beat.data;
+        message.beats++;
+        out[$] = message;
+      end
+      last = log[k].cycle;
+    end
+  endfunction
+
+  // HUB LINK STATE
+  // Follows the start handshake at the hub's own ports: a DN_SYNC leaving the hub sets the epoch
+  // it waits for, an UP_READY with that epoch arriving makes the link ready, and UP_HELLO on a
+  // ready link takes it down again.
+  bit ready[MAX_CLUSTERS];
+  bit sync_sent[MAX_CLUSTERS];
+  bit [EPOCH_W-1:0] epoch[MAX_CLUSTERS];
+  longint unsigned ready_since[MAX_CLUSTERS];
+  int link_losses[MAX_CLUSTERS];
+
+  function automatic void hub_reset(int clusters);
+    for (int c = 0; c < clusters; c++) begin
+      ready[c] = 0;
+      sync_sent[c] = 0;
+    end
+  endfunction
+
+  function automatic void hub_sent(int cluster, link_beat_t beat);
+    if (opcode_of(beat) != int'(DN_SYNC)) return;
+    epoch[cluster] = beat.data[EPOCH_W-1:0];
+    sync_sent[cluster] = 1;
+  endfunction
+
+  function automatic void hub_received(int cluster, longint unsigned cycle, link_beat_t beat);
+    int op = opcode_of(beat);
+    if (op == int'(UP_READY) && sync_sent[cluster] && !ready[cluster] && beat.data[EPOCH_W-1:0] == epoch[cluster]) begin
+      ready[cluster] = 1;
+      ready_since[cluster] = cycle;
+    end
+    if (op == int'(UP_HELLO) && ready[cluster]) begin
+      ready[cluster] = 0;
+      sync_sent[cluster] = 0;
+      link_losses[cluster]++;
+    end
+  endfunction
+
+  function automatic bit all_ready(int clusters);
+    for (int c = 0; c < clusters; c++) if (!ready[c]) return 0;
+    return 1;
+  endfunction
+endpackage
