@@ -384,6 +384,74 @@ the chain length with each chain open.
      - Repair-done to every collar. Set by DN_RELEASE, cleared only by the
        cluster's reset.
 
+Every link output is driven from a flop and every link input goes to a flop
+before any logic, as at tj_top. The cluster's own side of the link protocol
+is given in `Hub-cluster link`_. The rules below add what that section leaves
+to the cluster.
+
+Cluster timing
+~~~~~~~~~~~~~~
+
+Cycle a is the cycle in which a beat or shift is on dn_valid_i and dn_data_i
+at the cluster's port, so link stages do not enter these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event at the port in cycle a
+     - Effect
+   * - First beat of DN_ABORT, or of DN_SYNC while a group runs
+     - Test operations on cmd_o through cycle a+4 at most, none from cycle
+       a+5 on
+   * - Downstream chain shift
+     - chain_en_o high in cycle a+2, and the bit that left the chain on
+       up_valid_o[1] and up_data_o[40] in cycle a+3
+   * - Reset released (rst_n high from cycle a)
+     - UP_HELLO on up_valid_o[0] in cycle a+1, then every 16 cycles until a
+       DN_SYNC is taken
+
+The answer to an OPEN_ALL or OPEN_NEW leaves after the capture has taken
+effect in every collar, and the answer to an UPDATE or COMMIT after the
+collars have applied MG_UPDATE or MG_COMMIT. A DN_RESULT is answered with the
+record as it stands when the request is decoded. Because the records of a
+group are written before its UP_DONE leaves, a DN_RESULT sent after UP_DONE
+arrives reads the final record.
+
+Cluster rules
+~~~~~~~~~~~~~
+
+These cases are handled by the cluster as follows.
+
+- A cycle without a beat inside a message cuts the message off, like a new
+  first beat. It is dropped and reported as FAULT_SHORT, and a later beat of
+  it is then an orphan.
+- A DN_LAUNCH while a group runs, while a chain is open, or while a DN_CHAIN
+  waits for its UP_CHAIN gets UP_FAULT (FAULT_UNEXPECTED) and an UP_DONE with
+  all four lanes ABORTED. A group counts as running from its DN_LAUNCH until
+  its UP_DONE has left.
+- A second DN_RESULT or DN_CHAIN before the first is answered is ignored
+  with UP_FAULT (FAULT_UNEXPECTED).
+- A chain command while a group runs is answered with refused = 1 and has no
+  other effect.
+- A shift is taken only while no chain command is being carried out, so
+  shifts that arrive between a DN_CHAIN and its UP_CHAIN are dropped and
+  produce no upstream bit. Shifts outside an open chain are carried out, but
+  not counted.
+- One UP_FAULT waits at a time. A fault found while one waits is merged into
+  it, because the hub keeps a single fault flag per cluster.
+- Before the first DN_SYNC, and between a DN_SYNC and the UP_READY that
+  answers it, no fault is reported. A DN_SYNC drops every answer still owed,
+  a waiting UP_FAULT and every buffered diagnosis word, because the hub drops
+  them until the link is up. A message already partly sent upstream is
+  finished first.
+- UP_READY waits until the group sequencer and the chain controller are idle
+  and the diagnosis buffer is empty. A DN_SYNC that arrives meanwhile only
+  replaces the epoch that UP_READY will carry.
+- When several upstream messages wait, they leave in this order: UP_READY,
+  UP_HELLO, UP_FAULT, UP_CHAIN, UP_RESULT, UP_DONE, UP_DIAG. UP_DONE of a
+  group waits until its last UP_DIAG has left.
+
 
 Hub-cluster link
 ----------------
@@ -657,13 +725,12 @@ Every port is synchronous to clk. W is WIDTH and A is ADDR_BITS.
      - out
      - 1
      - 0
-     - Chain data out, from a flop (combinational from chain_si_i when the
-       segment length is zero)
+     - Chain data out, from a flop
    * - repair_done_i
      - in
      - 1
      -
-     - Repairs loaded, from tj_top repair_done
+     - Repairs loaded, from the cluster's repair_done_o
    * - func_ce_i, func_we_i
      - in
      - 1 each
@@ -967,8 +1034,8 @@ masked to bits below WIDTH, and in RMODE_COL_MAP further masked to bits below
 Cs. A compared read with a nonzero vector puts a failing word on resp_o in
 cycle t + 2 + LATENCY.
 
-Inside tj_top the cluster selects the four lane responses and registers them
-before the analyzers. A failing word therefore reaches its analyzer in cycle
+The cluster selects the four lane responses and registers them before the
+analyzers. A failing word therefore reaches its analyzer in cycle
 t + 3 + LATENCY. Nothing between collar and analyzer can stall.
 
 Response bus
@@ -1101,29 +1168,34 @@ Repair chain
 Segments
 ~~~~~~~~
 
-A memory's segment has L = Rs*(1+rb) + Cs*9 bits, at most 66, and a type with
-no spares has no segment. Bit 0 leaves the collar first. From bit 0 the
-segment holds, for each spare row i in turn, its enable and then its rb
-address bits LSB first, and then, for each spare column j, its enable and its
-8 bit-index bits LSB first.
+A memory's segment has L = Rs*(1+rb) + Cs*9 bits, at most 66. Bit 0 leaves
+the collar first. From bit 0 the segment holds, for each spare row i in turn,
+its enable and then its rb address bits LSB first, and then, for each spare
+column j, its enable and its 8 bit-index bits LSB first.
+
+A type with no spares has a one-bit pad segment (L = 1). The pad flop
+shifts like any segment bit and captures 0, and MG_UPDATE ignores it, so it
+holds no repair. Every collar's chain_so_o is therefore a flop, and no
+combinational path runs through a row of collars without spares. The type
+table gives such a type a segment length of 1 as well.
 
 When chain_en_i is high the collar shifts its shadow register one place
 toward bit 0, taking chain_si_i into bit L-1, and chain_so_o is the flop
-holding bit 0. A collar with L = 0 passes chain_si_i straight to chain_so_o.
+holding bit 0.
 
 When a capture and a shift fall in the same cycle, the capture wins and the
 shift is lost. MG_UPDATE loads the shadow as it was before a shift in the
 same cycle. For a capture or update on cmd_i in cycle t, chain_en_i must
 therefore be low in cycle t+1, and the first shift after a capture can come
-in cycle t+2. The chain controller leaves one more cycle, so its first shift
-after a capture is in cycle t+3, and it does not shift after issuing an
-update.
+in cycle t+2. The cluster keeps chain_en_o low from the cycle before a
+capture, update or commit reaches cmd_o until that command has taken effect,
+because it takes no shift while a chain command is being carried out.
 
 Chain order
 ~~~~~~~~~~~
 
-The chain of a cluster runs from tj_top into collar 0, through every collar
-and back out of collar N_MEMS-1. Slot s is collar N_MEMS-1-s, the memory s
+The chain of a cluster runs from the cluster's chain_si_o into collar 0,
+through every collar and back out of collar N_MEMS-1 into chain_so_i. Slot s is collar N_MEMS-1-s, the memory s
 places from the far end. The cluster length is the sum of its segments, at
 most 2,112 bits. The stream that leaves the chain is slot 0 first, each
 segment bit 0 first. A data stream shifted in is in the same order, so its
@@ -1133,11 +1205,31 @@ Marker and update
 ~~~~~~~~~~~~~~~~~
 
 Every load shifts the 16-bit marker 0xC3A5 in first, LSB first, and then the
-L data bits. Out-stream bits 0 to L-1 are the old contents and bits L to L+15
-must equal the marker. Only then is MG_UPDATE sent to every collar of the
-cluster. Otherwise the cluster's chain error is set and no collar updates. The
-marker check covers both a broken chain and a chain whose length differs
-from the one the type table gives.
+L data bits. The hub schedules every shift, and the cluster counts the
+shifts made since the OPEN and keeps the last 16 bits that left the chain.
+Out-stream bits 0 to L-1 are the old contents and bits L to L+15 must equal
+the marker, where L is the length carried by the OPEN. On LCH_UPDATE the
+cluster sends MG_UPDATE to every collar only if exactly L+16 shifts were made
+and the last 16 bits out were the marker, and it answers with marker_ok set
+accordingly. Otherwise no collar updates, and the hub sets the cluster's
+chain error. The marker check covers both a broken chain and a chain whose
+length differs from the one the type table gives.
+
+The cluster acts on the link chain commands as follows.
+
+============ ==============================================================
+Command      Action in the cluster
+============ ==============================================================
+LCH_OPEN_ALL MG_CAPTURE_ALL to every collar, shift count restarts at 0
+LCH_OPEN_NEW MG_CAPTURE_NEW to every collar, shift count restarts at 0
+LCH_OPEN     Shift count restarts at 0, no capture
+LCH_UPDATE   Marker check, then MG_UPDATE if it passed, chain closed
+LCH_CLOSE    Chain closed, no collar touched
+LCH_COMMIT   MG_COMMIT to every collar, open chain left as it is
+============ ==============================================================
+
+An OPEN while a chain is open starts a new load. UPDATE or CLOSE with no
+chain open is answered with refused = 1.
 
 APB chain access
 ~~~~~~~~~~~~~~~~
@@ -1346,7 +1438,7 @@ group sequencer runs the phases selected in CTRL.
    and to the log when DIAG is set. When the analyzer of every lane has
    failed and DIAG is clear, the array section ends early. If the failing
    word that makes the last lane fail is on resp_o in cycle t, test
-   operations continue on cl_cmd through cycle t+4 and none appears from
+   operations continue on cmd_o through cycle t+4 and none appears from
    cycle t+5 on.
 4. REPAIR (with ARRAY). Lane by lane, MG_CLEAR_NEW and then MG_WRITE of
    each new spare of a repairable lane.
@@ -1365,10 +1457,10 @@ group sequencer runs the phases selected in CTRL.
    committed. Other lanes keep their new spares, so a VERIFY-only re-test
    that passes keeps the soft repair of the earlier run.
 
-The group's result records are written one cycle before the cluster reports
-done, so every record is final when STATUS.done is set. The sequencer drops
-the group from lane_valid in the cycle after done, and cl_cmd shows this one
-cycle later.
+The group's result records are written one cycle before the sequencer
+finishes, so every record is final before UP_DONE leaves. The sequencer drops
+the group from lane_valid in the cycle after it finishes, and cmd_o shows this
+one cycle later.
 
 Verdicts
 ~~~~~~~~
@@ -1437,7 +1529,7 @@ tj_march runs one section per start, on the tj_march_if interface.
 - A start is taken only while busy is low. For a start in cycle t the first
   operation of the section is on the engine's outputs in cycle t+4, or the
   first idle cycle if the section begins with a pause element. The cluster's
-  command flop adds one cycle, so cl_cmd carries it in cycle t+5.
+  command flop adds one cycle, so cmd_o carries it in cycle t+5.
 - busy is high from cycle t+1 through the cycle of the last operation or
   pause cycle on the outputs. done is high for one cycle, the cycle after
   that, and busy is already low in it. A start in the done cycle is taken.
@@ -1446,6 +1538,10 @@ tj_march runs one section per start, on the tj_march_if interface.
   abort while busy is low is ignored.
 - In a cycle without an operation, op_valid, op_write and op_compare are low,
   and op_addr and op_tile keep the values of the last operation.
+- hold in cycle t keeps the operation that would be on the outputs in cycle
+  t+1 back, and the address and operation counters stand. A pause element
+  keeps counting under hold, so a pause always lasts its programmed count.
+  The cluster raises hold only in a diagnosis group (see `Diagnosis log`_).
 
 Analyzer lane
 ~~~~~~~~~~~~~
@@ -2204,12 +2300,19 @@ Diagnosis log
 tj_diag stores up to 512 raw failing words in arrival order. With DIAG set,
 only one memory runs at a time in the whole system, and its cluster sends
 every failing word of every phase to the log as UP_DIAG. DIAG disables early
-exit in the array phase, so an unrepairable memory's log is complete. The
-cluster buffers its failing words, and only in a diagnosis run its march
-engine holds the next operation while the buffer cannot take every compared
-read still in flight. Nothing is dropped and the order is kept. Outside a
-diagnosis run the engine never holds. The cluster sends UP_DONE only after
-the last UP_DIAG of the group.
+exit in the array phase, so an unrepairable memory's log is complete.
+
+The cluster buffers failing words in a 16-word FIFO, and each UP_DIAG takes
+five cycles of the upstream link. The phase field is the section that
+produced the word (spare, array or verify). In a diagnosis group only, the
+march engine holds the next operation while the buffer could not take every
+compared read still in flight, counted from the engine's outputs to the
+lane register. A failing word on every cycle, as a failing column gives in a
+fast-column walk, is therefore slowed to one operation per UP_DIAG but
+never dropped, and the words leave in march order. Outside a diagnosis group
+the engine never holds, so the operation sequence of `Operation sequence`_
+holds exactly. The cluster sends UP_DONE only after the last UP_DIAG of the
+group.
 
 Words that arrive when the log holds 512 entries are not stored and are
 counted exactly in DIAG_OVERFLOW. DIAG_CTRL.CLEAR empties the log and zeroes
