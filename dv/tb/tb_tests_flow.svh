@@ -81,7 +81,11 @@ class test_one_cluster extends tb_test;
 endclass
 
 // MANY SEEDED CHIPS
-class test_random_chips extends tb_test;
+// In a build with fuses every chip that got a soft repair also programs a pass, checks that the
+// image decodes to the model's records, reboots from it and re-tests the repaired memories.
+class test_random_chips extends tb_fuse_test;
+  bit has_fuse;
+
   virtual task body();
     int chips = 10;
     int list[$];
@@ -90,8 +94,13 @@ class test_random_chips extends tb_test;
     bit [31:0] phase_choices[$] = '{CTRL_SPARE | CTRL_ARRAY | CTRL_REPAIR, CTRL_ARRAY, CTRL_ARRAY | CTRL_VERIFY,
                                     CTRL_SPARE, CTRL_VERIFY, CTRL_SPARE | CTRL_ARRAY, CTRL_ARRAY | CTRL_REPAIR | CTRL_VERIFY};
     int first_chip = 0;
+    int programmed = 0;
+    bit [31:0] word;
     void'($value$plusargs("chips=%d", chips));
     void'($value$plusargs("first_chip=%d", first_chip));
+    env.apb.read(REG_BUILD, word);
+    has_fuse = word[1];
+    if (has_fuse) wait_boot();
 
     for (int c = 0; c < N_CLUSTERS; c++)
       for (int m = 0; m < N_MEMS; m++)
@@ -102,24 +111,41 @@ class test_random_chips extends tb_test;
       tb_program prog;
       chip_seed = env.seed * 10000 + chip;
       process::self().srandom(chip_seed);
-      if (chip != first_chip) env.reset();
+      if (has_fuse) begin
+        bit done;
+        new_store();
+        if (chip != first_chip) begin
+          tb_fuse_pkg::clear();
+          boot(done);
+        end
+        pulse_width = 2 + chip % 5;
+      end else if (chip != first_chip) begin
+        env.reset();
+      end
       prog = $urandom_range(1) ? tb_program::random($urandom) : tb_program::standard();
       env.load_program(prog);
       env.set_budget($urandom_range(40, 200));
       env.enable_only(list);
+      if (has_fuse) set_pulse_width(pulse_width);
       if ($urandom_range(2) == 0) load_committed(list);
       foreach (list[k]) random_faults(list[k]);
       phases = $urandom_range(2) != 0 ? CTRL_ALL : phase_choices[$urandom_range(phase_choices.size() - 1)];
       run_and_check(phases);
       foreach (list[k]) verdicts[model.outcome[list[k]/MAX_MEMS][list[k]%MAX_MEMS].verdict]++;
+      if (has_fuse && phases[9] && phases[10]) begin
+        fuse_and_reboot(list, $sformatf("chip seed %0d", chip_seed));
+        programmed++;
+      end
       $display("[%0d] chip seed %0d phases %03h: %s", cycle, chip_seed, phases[11:8],
                env.failures == failures_before ? "agrees" : "DISAGREES");
     end
     foreach (verdicts[v]) $display("random_chips: %0d memories %s", verdicts[v], v.name());
-    $display("random_chips: %0d chips, %0d solver disagreements", chips, solver_disagreements);
+    $display("random_chips: %0d chips, %0d solver disagreements, %0d fuse passes programmed and rebooted", chips,
+             solver_disagreements, programmed);
   endtask
 
-  // Committed spares from an earlier pass, loaded through the chains: distinct rows and bits.
+  // Committed spares from an earlier pass: distinct rows and bits. They are loaded through the
+  // chains, or in a build with fuses programmed as an earlier pass and booted.
   task load_committed(int list[$]);
     repair_state_t load[int];
     foreach (list[k]) begin
@@ -136,6 +162,21 @@ class test_random_chips extends tb_test;
           st.col_bit[j] = BIT_W'(j * (int'(e.width) / 2) + $urandom_range(int'(e.width) / 2 - 1));
         end
       load[list[k]] = st;
+    end
+    if (has_fuse) begin
+      tj_fuse_record_t records[$];
+      repair_state_t merged[int];
+      bit done;
+      store.records_of(load, records);
+      if (records.size() == 0) return;
+      void'(store.append(records));
+      preset(store.image);
+      boot(done);
+      if (!done) return;
+      check_boot_status();
+      store.merge(merged);
+      check_registers(merged, "committed spares booted from the fuses");
+      return;
     end
     for (int c = 0; c < N_CLUSTERS; c++) env.chain_load(c, load);
   endtask

@@ -7,6 +7,7 @@ package tb_tests_pkg;
   import tb_env_pkg::*;
 
 `include "tb_test_base.svh"
+`include "tb_tests_fuse.svh"
 `include "tb_tests_flow.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_timing.svh"
@@ -109,6 +110,58 @@ package tb_tests_pkg;
         end
         "launch_order": begin
           test_launch_order t = new();
+          test = t;
+        end
+        "boot_accept": begin
+          test_boot_accept t = new();
+          test = t;
+        end
+        "boot_reset": begin
+          test_boot_reset t = new();
+          test = t;
+        end
+        "boot_bad_crc": begin
+          test_boot_bad_crc t = new();
+          test = t;
+        end
+        "fuse_accumulate": begin
+          test_fuse_accumulate t = new();
+          test = t;
+        end
+        "fuse_overflow": begin
+          test_fuse_overflow t = new();
+          test = t;
+        end
+        "fuse_refused_bit": begin
+          test_fuse_refused_bit t = new();
+          test = t;
+        end
+        "fuse_refused_header": begin
+          test_fuse_refused_header t = new();
+          test = t;
+        end
+        "fuse_chain_mismatch": begin
+          test_fuse_chain_mismatch t = new();
+          test = t;
+        end
+        "wafer_sort": begin
+          test_wafer_sort t = new();
+          test = t;
+        end
+        "fuse_locks": begin
+          test_fuse_locks t = new();
+          test = t;
+        end
+        "boot_chain_broken": begin
+          test_boot_chain_broken t = new();
+          test = t;
+        end
+        "fuse_chain_late": begin
+          test_fuse_chain_late t = new();
+          test = t;
+        end
+        "fuse_tap_reset": begin
+          test_fuse_tap_reset t = new();
           test = t;
         end
         default: test = null;
