@@ -31,12 +31,6 @@ class tb_fuse_test extends tb_test;
     if (!ok) env.fail("the build has no fuse controller, so this test cannot run");
   endtask
 
-  function int stages(string name);
-    int count = 0;
-    void'($value$plusargs({name, "=%d"}, count));
-    return count;
-  endfunction
-
   task set_pulse_width(int width);
     pulse_width = width;
     tb_fuse_pkg::pulse_width = width;
@@ -386,8 +380,8 @@ class test_boot_accept extends tb_fuse_test;
     bit done;
     repair_state_t merged[int];
     int total = 150;
-    int dn = stages("stages_dn");
-    int up = stages("stages_up");
+    int dn = env.stages_down();
+    int up = env.stages_up();
     int chain_clusters[$] = '{0};
 
     require_fuse(ok);
