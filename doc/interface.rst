@@ -2048,11 +2048,16 @@ the chains and writes CTRL.RELEASE.
 TAP reset
 ~~~~~~~~~
 
-trst_n low, or the TAP entering Test-Logic-Reset, resets the TAP and its tck
-registers. tdo_en is low. A request already handed to the clk side completes
-there and its answer is dropped. clk-domain sequences, fuse program pulses
-among them, continue and keep their timing. Nothing in the clk domain is
-reset.
+trst_n low resets the TAP at once, with or without tck running, and also
+resets the tck side of every crossing. Entering Test-Logic-Reset through tms
+resets the TAP but not the crossings. Either reset selects IDCODE, closes
+every SIB, clears the REGACC report and marks the network copy stale, and
+tdo_en is low. A REGACC access or ENABLE write not yet handed to the clk
+domain is dropped. One already handed over completes there and its answer is
+dropped, so it is never reported. After trst_n rises the crossings need about
+16 tck cycles to recover, and an access started meanwhile waits. Nothing in
+the clk domain is reset, and clk-domain sequences, fuse program pulses among
+them, continue and keep their timing.
 
 
 Requests that meet
@@ -2114,20 +2119,135 @@ Requests that meet
 TAP
 ---
 
-*Not yet built.* The TAP implements the IEEE 1149.1 state machine with BYPASS,
-IDCODE and our own instructions. REGACC is a data register holding a read or
-write, a register address and data. Update-DR hands the access to tj_regs,
-which serves it like an APB access on whole words, with the same error cases.
-A later Capture-DR returns the read data and a done flag. NETWORK selects the
-IEEE 1687-style chain with one segment-insertion bit (SIB) per cluster. Behind
-each SIB is a segment that captures the cluster's status and verdict summary
-and updates its memory enable mask. Instruction codes, register lengths and
-IDCODE are *TBD (tj_tap)*.
+tj_tap is an IEEE 1149.1 TAP controller on tck with a 4-bit instruction
+register. Besides BYPASS and IDCODE it has two instructions of our own.
+REGACC reaches the APB registers from the tck domain, and NETWORK
+selects an IEEE 1687-style network with one segment-insertion bit (SIB) per
+cluster. The TAP has no boundary-scan register, so EXTEST, SAMPLE and
+PRELOAD are not provided. Every transfer between tck and clk goes through a
+request and acknowledge handshake with the data held stable.
 
-After a clk reset the clk side raises a reset flag toward the tck side. It
-accepts no TAP request until the tck side has dropped its pending request and
-acknowledged the flag. A TAP write that was in flight when clk was reset is
-therefore never replayed into the fresh registers.
+========= =========== ==========================================
+Code      Instruction Data register and length
+========= =========== ==========================================
+0x1       IDCODE      Identification, 32 bits
+0x8       REGACC      Register access, 52 bits
+0x9       NETWORK     SIBs and open segments, N_CLUSTERS + 49 per open SIB
+0xF       BYPASS      One bit, captures 0
+any other BYPASS      One bit, captures 0
+========= =========== ==========================================
+
+The instruction register captures 0b0001. Test-Logic-Reset selects IDCODE.
+Every register shifts from tdi toward tdo, and bit 0 is the bit next to tdo,
+so it leaves first and a value shifted in LSB first ends with its bit 0 there.
+tdo changes on the falling edge of tck. tdo_en rises on the falling edge
+after the TAP enters Shift-IR or Shift-DR and falls on the falling edge after
+it leaves, and tdo is 0 while tdo_en is low. The instruction, the SIB states
+and the requests of REGACC and NETWORK take effect on the rising edge of tck
+that leaves Update-IR or Update-DR.
+
+IDCODE
+~~~~~~
+
+IDCODE is 0x1544A001. The JEDEC manufacturer field is zero, which is no
+company's code, because the part has no assigned identity.
+
+======= ======= ===========================
+Bits    Value   Field
+======= ======= ===========================
+[0]     1       Fixed by IEEE 1149.1
+[11:1]  0x000   Manufacturer (none)
+[27:12] 0x544A  Part number
+[31:28] 0x1     Version
+======= ======= ===========================
+
+REGACC
+~~~~~~
+
+======= ============================ =======================================
+Bits    Shifted in                   Captured
+======= ============================ =======================================
+[0]     GO: start an access          BUSY: an access is in flight
+[1]     WRITE: 1 write, 0 read       DONE: the reported access has finished
+[2]     ignored                      ERROR: the access was refused or lost
+[3]     ignored                      LOST: the access was cut off by a clk
+                                     reset
+[19:4]  Register address             Address of the reported access
+[51:20] Write data                   Read data of the reported access
+======= ============================ =======================================
+
+An Update-DR with GO set starts an access only if the same scan captured
+BUSY = 0. Otherwise the scan has no effect, so a tester polls with GO clear
+and can never start a second access by accident. tj_regs serves the access
+like an APB access of the whole word, with the same decode, locks and
+error cases, and ERROR is set where APB would get PSLVERR. Read data is zero
+for a write and for a refused access.
+
+Capture-DR reports the latest access since the TAP was reset:
+
+================================ ==== ==== ===== ==== ========= =========
+Case                             BUSY DONE ERROR LOST Address   Data
+================================ ==== ==== ===== ==== ========= =========
+No access since the TAP reset    0    0    0     0    0         0
+Started, not finished            1    0    0     0    its own   0
+Finished                         0    1    from  0    its own   read data
+                                           regs
+Cut off by a clk reset           0    1    1     1    its own   0
+================================ ==== ==== ===== ==== ========= =========
+
+An access in flight when clk is reset may or may not have taken effect
+before the reset, and it is never performed after it. After a clk reset the
+clk side raises a reset flag toward the tck side and accepts no TAP request
+until the tck side has dropped its pending request and acknowledged the
+flag, which takes a few tck cycles once tck runs. A TAP write that was in
+flight when clk was reset is therefore never replayed into the fresh
+registers. An access started while clk is in reset or recovering waits and is
+performed once, after the recovery. A REGACC access and an APB access to one
+register have the outcome of their order of service (see `Requests that
+meet`_).
+
+NETWORK
+~~~~~~~
+
+The network runs from tdi through cluster N_CLUSTERS-1 down to cluster 0 and
+on to tdo. Each cluster has a SIB, and while the SIB is open its 49-bit
+segment is placed on the tdi side of the SIB. Bit 0 of the register is
+therefore SIB 0, followed by segment 0 when SIB 0 is open, then SIB 1, and
+so on. A SIB captures its own state (1 = open), and the bit shifted into it
+becomes its state at Update-DR. After a TAP reset every SIB is closed, and
+the register is N_CLUSTERS bits long.
+
+======= ============================= ======================================
+Bits    Captured                      At Update-DR
+======= ============================= ======================================
+[31:0]  ENABLE[c]                     Written to ENABLE[c]
+[47:32] Cluster status (see `Cluster  Ignored
+        status`_)
+[48]    STALE                         Ignored
+======= ============================= ======================================
+
+Update-DR writes ENABLE[c] of every cluster whose SIB was open during the
+scan, also when the scan shifted nothing, in which case the captured mask
+is written back. A cluster whose SIB opens at this Update-DR is not written.
+The write is served like an APB write of ENABLE[c], so ENABLE bits of absent
+memories stay zero. A write that has not reached the clk domain when the
+instruction changes is still made.
+
+While NETWORK is the instruction, the TAP fetches a copy of every cluster's
+status and ENABLE mask from the clk domain, one request after another, and
+Capture-DR loads the latest copy into the open segments. A copy taken for a
+request that carried writes is taken at least one clk cycle after the last
+write was acknowledged. STALE is 1 in any of these cases:
+
+- no copy has arrived since the TAP reset or since a clk reset cut a request
+  off
+- a write of an earlier Update-DR to this cluster has not yet been followed
+  by a copy taken after it
+
+With STALE = 0 the mask includes every NETWORK write of an earlier Update-DR
+to the cluster. A round trip takes about five tck cycles at 50 MHz, so a
+tester that waits ten tck cycles in Run-Test/Idle after a writing scan
+normally sees STALE = 0 at the next capture.
 
 
 Fuse store and boot
@@ -2314,9 +2434,20 @@ the engine never holds, so the operation sequence of `Operation sequence`_
 holds exactly. The cluster sends UP_DONE only after the last UP_DIAG of the
 group.
 
+The log fills in arrival order, at up to one word per cycle. Only one
+cluster sends in a diagnosis run. If words of several clusters reach the
+log in one cycle anyway, the word of the lowest-numbered cluster is handled
+as usual, and each of the others is counted in DIAG_COLLIDE and not stored.
 Words that arrive when the log holds 512 entries are not stored and are
-counted exactly in DIAG_OVERFLOW. DIAG_CTRL.CLEAR empties the log and zeroes
-the count. START does not clear the log.
+counted in DIAG_OVERFLOW. Every word that arrives after a clear is therefore
+stored or counted exactly once, and DIAG_COUNT + DIAG_OVERFLOW + DIAG_COLLIDE
+equals the number of words received. The two counters stop at 2^32 - 1.
+
+A DIAG_CTRL write with [0] set empties the log and zeroes both counters.
+Words that reach tj_diag up to the cycle in which the write is executed are
+cleared with the log, so a word that arrives during the wait states of that
+write may be cleared or kept. Later words are stored from entry 0. START
+does not clear the log.
 
 .. list-table::
    :header-rows: 1
@@ -2341,7 +2472,7 @@ the count. START does not clear the log.
      - DIAG_OVERFLOW
      - RO
      - 0
-     - Words not stored since the last clear
+     - Words not stored because the log was full, since the last clear
    * - 0x050C
      - DIAG_INDEX
      - RW
@@ -2355,7 +2486,17 @@ the count. START does not clear the log.
        (cluster in [9:5]), [11:10] phase (0 spare, 1 array, 2 verify),
        [28:16] port address. Words 1 to 5: failing-bit vector bits
        [32(k-1) +: 32], with bits above 143 zero.
+   * - 0x0528
+     - DIAG_COLLIDE
+     - RO
+     - 0
+     - Words not stored because another cluster's word arrived in the same
+       cycle, since the last clear
 
-A read of DIAG_DATA for an entry at or above DIAG_COUNT returns zero. In a
-build without the log every diagnosis register reads zero, writes get
+A read of DIAG_DATA for an entry at or above DIAG_COUNT returns zero. A write
+to a read-only diagnosis register or to an unlisted address from 0x0500 to
+0x05FC gets PSLVERR with no ERROR code. tj_diag answers a request in the
+cycle after it, and a DIAG_DATA read of a stored entry in the third cycle
+after it, or the fourth when a word is being stored in the same RAM bank.
+In a build without the log every diagnosis register reads zero, writes get
 PSLVERR and ERR_NOT_BUILT, and CTRL.DIAG reads zero.

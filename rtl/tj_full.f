@@ -1,1 +1,8 @@
 -f rtl/tj_min.f
+rtl/tj_sync2.sv
+rtl/tj_handshake.sv
+rtl/tj_ram_1p.sv
+rtl/tj_tap_regacc.sv
+rtl/tj_tap_net.sv
+rtl/tj_tap.sv
+rtl/tj_diag.sv

@@ -1,0 +1,112 @@
+// Assertions on the TAP register access: the register port, the access flags and the reset flag.
+module tj_tap_regacc_chk
+  import tj_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  tck,
+    input logic                  trst_n,
+    input logic                  req,
+    input logic                  write,
+    input logic [APB_ADDR_W-1:0] addr,
+    input logic [APB_DATA_W-1:0] wdata,
+    input logic                  ack,
+    input logic                  error,
+    input logic                  req_dst_valid,
+    input logic                  staged_q,
+    input logic                  outstanding_q,
+    input logic                  done_q,
+    input logic                  resp_match,
+    input logic                  start
+);
+
+  // RESET SEEN
+  // Set from TRST until the next rising edge of tck, so a property that spans
+  // an asynchronous reset is not judged.
+  logic reset_seen;
+  logic tck_off;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) reset_seen <= 1'b1;
+    else reset_seen <= 1'b0;
+  end
+
+  assign tck_off = !trst_n || reset_seen;
+
+  // REGISTER PORT
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req && !ack |=> req && $stable(
+      write
+  ) && $stable(
+      addr
+  ) && $stable(
+      wdata
+  ))
+  else $error("tj_tap_regacc_chk: register request dropped or changed before its ack");
+
+  a_req_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |=> !req)
+  else $error("tj_tap_regacc_chk: register request not dropped after its ack");
+
+  a_ack_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> req)
+  else $error("tj_tap_regacc_chk: ack without a request");
+
+  a_error_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) error |-> ack)
+  else $error("tj_tap_regacc_chk: error without ack");
+
+  // RESET FLAG
+  // After a clk reset an access starts only from a word the crossing took
+  // after its reset flag was echoed, never from what the tck side held before.
+  logic taken_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_since_reset <= 1'b0;
+    end else if (req_dst_valid) begin
+      taken_since_reset <= 1'b1;
+    end
+  end
+
+  a_req_after_word :
+  assert property (@(posedge clk) disable iff (!rst_n) req |-> taken_since_reset && req_dst_valid)
+  else $error("tj_tap_regacc_chk: register request without a word from the crossing");
+
+  // TCK SIDE FLAGS
+  a_one_phase :
+  assert property (@(posedge tck) disable iff (tck_off) !(staged_q && outstanding_q))
+  else $error("tj_tap_regacc_chk: access both staged and outstanding");
+
+  a_done_not_busy :
+  assert property (@(posedge tck) disable iff (tck_off) done_q |-> !staged_q && !outstanding_q)
+  else $error("tj_tap_regacc_chk: access done while still busy");
+
+  a_answer_outstanding :
+  assert property (@(posedge tck) disable iff (tck_off) resp_match |-> outstanding_q)
+  else $error("tj_tap_regacc_chk: answer taken with no access outstanding");
+
+  a_start_idle :
+  assert property (@(posedge tck) disable iff (tck_off) start |-> !staged_q && !outstanding_q)
+  else $error("tj_tap_regacc_chk: access started while one is in flight");
+
+endmodule
+
+bind tj_tap_regacc tj_tap_regacc_chk u_tap_regacc_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tck          (tck),
+    .trst_n       (trst_n),
+    .req          (regacc.req),
+    .write        (regacc.write),
+    .addr         (regacc.addr),
+    .wdata        (regacc.wdata),
+    .ack          (regacc.ack),
+    .error        (regacc.error),
+    .req_dst_valid(req_dst_valid),
+    .staged_q     (staged_q),
+    .outstanding_q(outstanding_q),
+    .done_q       (done_q),
+    .resp_match   (resp_match),
+    .start        (start)
+);
