@@ -2245,9 +2245,9 @@ write was acknowledged. STALE is 1 in any of these cases:
   by a copy taken after it
 
 With STALE = 0 the mask includes every NETWORK write of an earlier Update-DR
-to the cluster. A round trip takes about five tck cycles at 50 MHz, so a
-tester that waits ten tck cycles in Run-Test/Idle after a writing scan
-normally sees STALE = 0 at the next capture.
+to the cluster. A copy takes about five tck cycles at 50 MHz tck and 400 MHz
+clk, plus the time of the writes it carries, so a tester polls STALE rather
+than counting cycles.
 
 
 Fuse store and boot
