@@ -3,3 +3,6 @@ rtl/chk/tj_tap_chk.sv
 rtl/chk/tj_tap_regacc_chk.sv
 rtl/chk/tj_tap_net_chk.sv
 rtl/chk/tj_diag_chk.sv
+rtl/chk/tj_boot_chk.sv
+rtl/chk/tj_boot_stream_chk.sv
+rtl/chk/tj_boot_slots_chk.sv

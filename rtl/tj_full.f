@@ -6,3 +6,8 @@ rtl/tj_tap_regacc.sv
 rtl/tj_tap_net.sv
 rtl/tj_tap.sv
 rtl/tj_diag.sv
+rtl/tj_boot_pkg.sv
+rtl/tj_boot_check.sv
+rtl/tj_boot_stream.sv
+rtl/tj_boot_slots.sv
+rtl/tj_boot.sv

@@ -1,0 +1,98 @@
+// Unit testbench of tj_boot: an independent fuse encoder and chain models at three chip sizes.
+module tb_boot;
+  import tj_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 5_000_000;
+  localparam int MAP_W = MAX_CLUSTERS * MAX_MEMS * TYPE_W;
+
+  // Types spread over the memories so neighbours differ.
+  function automatic logic [MAP_W-1:0] spread_map(int salt);
+    logic [MAP_W-1:0] map;
+    map = '0;
+    for (int c = 0; c < MAX_CLUSTERS; c++) begin
+      for (int m = 0; m < MAX_MEMS; m++) begin
+        map[(c*MAX_MEMS+m)*TYPE_W+:TYPE_W] = TYPE_W'((c * 7 + m * 3 + salt) % TYPES);
+      end
+    end
+    return map;
+  endfunction
+
+  logic clk;
+  bit finished[3];
+  int errors[3];
+  int checks[3];
+
+  tb_boot_bench #(
+      .LABEL     ("small"),
+      .N_CLUSTERS(3),
+      .N_MEMS    (5),
+      .TYPE_MAP  (spread_map(0))
+  ) bench_small (
+      .clk     (clk),
+      .finished(finished[0]),
+      .errors  (errors[0]),
+      .checks  (checks[0])
+  );
+
+  tb_boot_bench #(
+      .LABEL     ("tiny"),
+      .N_CLUSTERS(1),
+      .N_MEMS    (1),
+      .TYPE_MAP  (spread_map(5))
+  ) bench_tiny (
+      .clk     (clk),
+      .finished(finished[1]),
+      .errors  (errors[1]),
+      .checks  (checks[1])
+  );
+
+  tb_boot_bench #(
+      .LABEL     ("full"),
+      .N_CLUSTERS(MAX_CLUSTERS),
+      .N_MEMS    (MAX_MEMS),
+      .TYPE_MAP  (spread_map(11))
+  ) bench_full (
+      .clk     (clk),
+      .finished(finished[2]),
+      .errors  (errors[2]),
+      .checks  (checks[2])
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial begin
+    int unsigned seed;
+    int total_errors;
+    int total_checks;
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    fork
+      begin
+        wait (finished[0] && finished[1] && finished[2]);
+      end
+      begin
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
+        $display("TEST FAILED: %s (watchdog after %0d cycles)", name, WATCHDOG_CYCLES);
+        $fatal(1, "watchdog");
+      end
+    join_any
+    total_errors = errors[0] + errors[1] + errors[2];
+    total_checks = checks[0] + checks[1] + checks[2];
+    $display("%s: %0d checks, %0d errors (seed %0d)", name, total_checks, total_errors, seed);
+    if (total_errors == 0 && total_checks > 0) begin
+      $display("TEST PASSED: %s", name);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s (%s)", name, total_errors == 0 ? "no checks ran" :
+               bench_small.first_error != "" ? bench_small.first_error : bench_tiny.first_error != "" ? bench_tiny.first_error :
+               bench_full.first_error);
+      $fatal(1, "failed");
+    end
+  end
+
+endmodule

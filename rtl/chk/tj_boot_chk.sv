@@ -1,0 +1,120 @@
+// Bound assertions of the loader's fuse reads and chain ports.
+module tj_boot_chk
+  import tj_pkg::*;
+#(
+    parameter int N_CLUSTERS = 2
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  fuse_req,
+    input logic                  fuse_busy,
+    input logic                  fuse_ack,
+    input logic                  busy_o,
+    input logic                  done_o,
+    input link_chain_e           command,
+    input logic [N_CLUSTERS-1:0] link_ready,
+    input logic [N_CLUSTERS-1:0] cmd_req,
+    input logic [N_CLUSTERS-1:0] cmd_busy,
+    input logic [N_CLUSTERS-1:0] cmd_ack,
+    input logic [N_CLUSTERS-1:0] cmd_refused,
+    input logic [N_CLUSTERS-1:0] cmd_marker_ok,
+    input logic [N_CLUSTERS-1:0] release_req,
+    input logic [N_CLUSTERS-1:0] shift,
+    input logic [N_CLUSTERS-1:0] shift_data
+);
+
+  // PORT VIEW
+  // Open chains and found markers as the command answers show them, kept
+  // apart from the loader's own flags.
+  logic read_out_q;
+  logic [N_CLUSTERS-1:0] asked_q;
+  logic [N_CLUSTERS-1:0] open_q;
+  logic [N_CLUSTERS-1:0] found_q;
+  link_chain_e asked_cmd_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_out_q <= 1'b0;
+      asked_q <= '0;
+      open_q <= '0;
+      found_q <= '0;
+      asked_cmd_q <= LCH_OPEN_ALL;
+    end else begin
+      if (fuse_req) begin
+        read_out_q <= 1'b1;
+      end else if (fuse_ack) begin
+        read_out_q <= 1'b0;
+      end
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (cmd_req[c]) begin
+          asked_q[c] <= 1'b1;
+          asked_cmd_q <= command;
+          if (command == LCH_UPDATE) begin
+            open_q[c] <= 1'b0;
+          end
+        end else if (!link_ready[c]) begin
+          asked_q[c] <= 1'b0;
+          open_q[c]  <= 1'b0;
+        end else if (cmd_ack[c] && asked_q[c]) begin
+          asked_q[c] <= 1'b0;
+          if (asked_cmd_q == LCH_OPEN && !cmd_refused[c]) begin
+            open_q[c] <= 1'b1;
+          end
+          if (asked_cmd_q == LCH_UPDATE && cmd_marker_ok[c] && !cmd_refused[c]) begin
+            found_q[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // FUSE READS
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fuse_req |-> !read_out_q && !fuse_busy);
+
+  // CHAIN PORTS
+  a_idle_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy_o |-> cmd_req == '0 && shift == '0 && shift_data == '0 && release_req == '0);
+
+  a_shift_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (shift & ~open_q) == '0);
+
+  a_request_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmd_req & (cmd_busy | asked_q)) == '0);
+
+  a_command_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_req != '0 |-> command inside {LCH_OPEN, LCH_UPDATE});
+
+  a_release_found :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_req & ~found_q) == '0);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) release_req != '0 |=> release_req == '0 && done_o);
+
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) done_o |=> done_o && !busy_o);
+
+endmodule
+
+bind tj_boot tj_boot_chk #(
+    .N_CLUSTERS(N_CLUSTERS)
+) u_boot_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fuse_req     (fuse_rd.req),
+    .fuse_busy    (fuse_rd.busy),
+    .fuse_ack     (fuse_rd.ack),
+    .busy_o       (busy_o),
+    .done_o       (done_o),
+    .command      (command),
+    .link_ready   (link_ready),
+    .cmd_req      (cmd_req),
+    .cmd_busy     (cmd_busy),
+    .cmd_ack      (cmd_ack),
+    .cmd_refused  (cmd_refused),
+    .cmd_marker_ok(cmd_marker_ok),
+    .release_req  (release_req),
+    .shift        (shift),
+    .shift_data   (shift_data)
+);

@@ -1,0 +1,66 @@
+// Fuse pass layout and staging sizes of the power-on loader.
+package tj_boot_pkg;
+  import tj_pkg::*;
+
+  // FUSE STORE
+  localparam int FUSE_BITS = 4096;
+  localparam int FUSE_WORD_W = 32;
+  localparam int FUSE_WORDS = FUSE_BITS / FUSE_WORD_W;
+  localparam int FUSE_WORD_AW = 7;
+  localparam int FUSE_BYTES = FUSE_BITS / 8;
+  localparam int BYTE_AW = 10;  // byte address, FUSE_BYTES included
+  localparam int WORD_BYTES = FUSE_WORD_W / 8;
+
+  // PASS LAYOUT
+  // Header, record and CRC sizes are whole bytes, so every pass field starts on
+  // a byte boundary and the loader works a byte at a time.
+  localparam int PASSES = 4;
+  localparam int PASS_CNT_W = 3;
+  localparam int COUNT_W = 10;
+  localparam int HEADER_BYTES = 4;
+  localparam int RECORD_BYTES = 3;
+  localparam int CRC_BYTES = 2;
+  localparam int RECORD_W = 8 * RECORD_BYTES;
+  localparam int REC_BYTES_W = 12;  // record bytes of one pass, up to 3 x 1,023
+  localparam logic [15:0] CRC_INIT = 16'hFFFF;
+  localparam logic [15:0] CRC_POLY = 16'h1021;
+
+  typedef struct packed {
+    logic [ROW_W-1:0]     addr;  // row address, or bit index in [7:0]
+    logic [1:0]           spare;
+    logic                 col;
+    logic [CLUSTER_W-1:0] cluster;
+    logic [MEM_IDX_W-1:0] mem;
+  } fuse_record_t;
+
+  // STAGING
+  localparam int WINDOW_BYTES = 8;  // per stream: one record at the head, one word arriving
+  localparam int WINDOW_CNT_W = 4;
+  localparam int SLOT_W = 6;  // slot index, MAX_MEMS included
+  localparam int SEG_POS_W = SEG_LEN_W;
+
+  // CRC-16/CCITT over one byte, bit 0 first
+  function automatic logic [15:0] crc_byte(logic [15:0] crc, logic [7:0] data);
+    logic [15:0] next;
+    next = crc;
+    for (int i = 0; i < 8; i++) begin
+      next = {next[14:0], 1'b0} ^ ((next[15] ^ data[i]) ? CRC_POLY : 16'h0000);
+    end
+    return next;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] majority_count(logic [3*COUNT_W-1:0] copies);
+    logic [COUNT_W-1:0] a;
+    logic [COUNT_W-1:0] b;
+    logic [COUNT_W-1:0] c;
+    a = copies[COUNT_W-1:0];
+    b = copies[2*COUNT_W-1:COUNT_W];
+    c = copies[3*COUNT_W-1:2*COUNT_W];
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  function automatic logic [REC_BYTES_W-1:0] record_bytes_of(logic [COUNT_W-1:0] count);
+    return REC_BYTES_W'(count) + (REC_BYTES_W'(count) << 1);
+  endfunction
+
+endpackage

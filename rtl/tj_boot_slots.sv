@@ -1,0 +1,324 @@
+// Slot buffers of the loader and the lockstep shift of every chain.
+module tj_boot_slots
+  import tj_pkg::*;
+  import tj_boot_pkg::*;
+#(
+    parameter int N_CLUSTERS = 2,
+    parameter int N_MEMS = 4,
+    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = '0
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  type_entry_t [     TYPES-1:0]                 type_table_i,
+    // chain lengths for the open
+    output logic                                         len_ready_o,
+    output logic        [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len_o,
+    // merged records
+    input  logic                                         rec_valid_i,
+    input  fuse_record_t                                 rec_i,
+    input  logic        [    SLOT_W-1:0]                 rec_slot_i,
+    input  logic                                         rec_done_i,
+    output logic                                         rec_take_o,
+    output logic                                         read_en_o,  // slots left to fill
+    output logic                                         applied_o,  // a record went into a slot buffer
+    // chain streams
+    input  logic                                         go_i,
+    input  logic        [N_CLUSTERS-1:0]                 open_i,
+    output logic        [N_CLUSTERS-1:0]                 shift_o,
+    output logic        [N_CLUSTERS-1:0]                 shift_data_o,
+    output logic                                         shifted_o
+);
+
+  localparam int FIELD_W = ROW_ENTRY_MAX;  // widest spare entry
+  localparam int MARK_CNT_W = $clog2(MARKER_W + 1);
+  localparam int ARITH_W = 9;  // room for positions of an invalid type entry
+  localparam int CL_SEL_W = N_CLUSTERS > 1 ? $clog2(N_CLUSTERS) : 1;
+  localparam logic [SEG_POS_W-1:0] SEG_TOP = SEG_POS_W'(SEG_MAX - 1);
+
+  if (N_CLUSTERS < 1 || N_CLUSTERS > MAX_CLUSTERS) begin : g_bad_clusters
+    $error("tj_boot_slots: N_CLUSTERS %0d out of range", N_CLUSTERS);
+  end
+  if (N_MEMS < 1 || N_MEMS > MAX_MEMS) begin : g_bad_mems
+    $error("tj_boot_slots: N_MEMS %0d out of range", N_MEMS);
+  end
+
+  function automatic logic [TYPE_W-1:0] type_of(int cluster, int mem);
+    return TYPE_MAP[(cluster*MAX_MEMS+mem)*TYPE_W+:TYPE_W];
+  endfunction
+
+  function automatic logic [SEG_POS_W-1:0] less_one(logic [SEG_POS_W-1:0] value);
+    return value == '0 ? '0 : value - 1'b1;
+  endfunction
+
+  // TYPE LENGTHS
+  logic [TYPES-1:0][SEG_LEN_W-1:0] type_len_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      type_len_q <= '0;
+    end else begin
+      for (int t = 0; t < TYPES; t++) begin
+        type_len_q[t] <= seg_len_of(type_table_i[t]);
+      end
+    end
+  end
+
+  // CHAIN LENGTHS
+  // One memory per cycle in every cluster. Step 0 waits for the type lengths.
+  logic [SLOT_W-1:0] len_step_q;
+  logic len_ready_q;
+  logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] len_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      len_step_q  <= '0;
+      len_ready_q <= 1'b0;
+      len_sum_q   <= '0;
+    end else if (!len_ready_q) begin
+      len_step_q <= len_step_q + 1'b1;
+      if (len_step_q != '0) begin
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          len_sum_q[c] <= len_sum_q[c]
+              + CHAIN_LEN_W'(type_len_q[type_of(c, int'(len_step_q) - 1)]);
+        end
+      end
+      if (int'(len_step_q) == N_MEMS) begin
+        len_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  assign len_ready_o = len_ready_q;
+  assign chain_len_o = len_sum_q;
+
+  // FILL SLOT
+  // Records are applied to the slot after the one being shifted.
+  logic [SLOT_W-1:0] fill_q;
+  logic [MEM_IDX_W-1:0] fill_mem_q;
+  logic [N_CLUSTERS-1:0][TYPE_W-1:0] fill_type_q;
+  logic filling;
+  logic slot_begin;
+
+  assign filling = int'(fill_q) < N_MEMS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+      fill_mem_q <= MEM_IDX_W'(N_MEMS - 1);
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        fill_type_q[c] <= type_of(c, N_MEMS - 1);
+      end
+    end else if (slot_begin) begin
+      fill_q <= fill_q + 1'b1;
+      if (fill_mem_q != '0) begin
+        fill_mem_q <= fill_mem_q - 1'b1;
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          fill_type_q[c] <= type_of(c, int'(fill_mem_q) - 1);
+        end
+      end
+    end
+  end
+
+  // RECORD DECODE
+  logic present;
+  logic [CL_SEL_W-1:0] rec_cluster;
+  type_entry_t rec_entry;
+  logic [ARITH_W-1:0] row_entry;
+  logic [ARITH_W-1:0] position;
+  logic [ARITH_W-1:0] width;
+  logic [ARITH_W-1:0] top;
+  logic spare_ok;
+  logic [FIELD_W-1:0] field;
+  logic [FIELD_W-1:0] field_mask;
+  logic decode_ok;
+
+  assign present = int'(rec_i.cluster) < N_CLUSTERS && int'(rec_i.mem) < N_MEMS;
+  assign rec_cluster = present ? CL_SEL_W'(rec_i.cluster) : '0;
+  assign rec_entry = type_table_i[fill_type_q[rec_cluster]];
+  assign row_entry = ARITH_W'(row_bits_of(rec_entry)) + 1'b1;
+
+  always_comb begin
+    if (rec_i.col) begin
+      position = ARITH_W'(rec_entry.spare_rows) * row_entry + ARITH_W'(rec_i.spare) * ARITH_W'(COL_ENTRY_W);
+      width = ARITH_W'(COL_ENTRY_W);
+      spare_ok = rec_i.spare < rec_entry.spare_cols;
+    end else begin
+      position = ARITH_W'(rec_i.spare) * row_entry;
+      width = row_entry;
+      spare_ok = 3'(rec_i.spare) < rec_entry.spare_rows;
+    end
+    top = position + width - 1'b1;
+    field_mask = ~(FIELD_W'('1) << width);
+    field = {rec_i.addr, 1'b1} & field_mask;
+  end
+
+  assign decode_ok = present && spare_ok && top <= ARITH_W'(SEG_MAX - 1);
+
+  // APPLY PIPELINE
+  logic [N_CLUSTERS-1:0][SEG_POS_W-1:0] rem_q;  // shifts left in the current slot
+  logic [N_CLUSTERS-1:0][SEG_MAX-1:0] buffer_q;
+
+  logic s2_valid_q;
+  logic [CL_SEL_W-1:0] s2_cluster_q;
+  logic [SEG_POS_W-1:0] s2_pos_q;
+  logic [SEG_POS_W-1:0] s2_limit_q;  // highest shifts-left at which the field fits
+  logic [FIELD_W-1:0] s2_field_q;
+  logic [FIELD_W-1:0] s2_mask_q;
+
+  logic s3_valid_q;
+  logic [CL_SEL_W-1:0] s3_cluster_q;
+  logic [SEG_POS_W-1:0] s3_at_q;  // buffer position of the field bit 0
+  logic [SEG_POS_W-1:0] s3_rem_q;  // shifts left after this cycle
+  logic [SEG_POS_W-1:0] s3_limit_q;
+  logic [FIELD_W-1:0] s3_field_q;
+  logic [FIELD_W-1:0] s3_mask_q;
+
+  logic s3_apply;
+  logic s2_move;
+  logic s2_load;
+  logic [SEG_POS_W-1:0] s2_rem;
+
+  assign s3_apply = s3_valid_q && s3_rem_q <= s3_limit_q;
+  assign s2_move = s2_valid_q && (!s3_valid_q || s3_apply);
+  assign rec_take_o = rec_valid_i && (rec_slot_i < fill_q || (rec_slot_i == fill_q && filling
+      && (!s2_valid_q || s2_move)));
+  assign s2_load = rec_take_o && rec_slot_i == fill_q && decode_ok;
+
+  // The field lands where the rest of the slot being shifted will carry it.
+  // rem_q of that cluster drops by two before the field is written.
+  assign s2_rem = less_one(less_one(rem_q[s2_cluster_q]));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_cluster_q <= '0;
+      s2_pos_q <= '0;
+      s2_limit_q <= '0;
+      s2_field_q <= '0;
+      s2_mask_q <= '0;
+      s3_valid_q <= 1'b0;
+      s3_cluster_q <= '0;
+      s3_at_q <= '0;
+      s3_rem_q <= '0;
+      s3_limit_q <= '0;
+      s3_field_q <= '0;
+      s3_mask_q <= '0;
+    end else begin
+      if (s2_load) begin
+        s2_valid_q <= 1'b1;
+        s2_cluster_q <= rec_cluster;
+        s2_pos_q <= SEG_POS_W'(position);
+        s2_limit_q <= SEG_TOP - SEG_POS_W'(top);
+        s2_field_q <= field;
+        s2_mask_q <= field_mask;
+      end else if (s2_move) begin
+        s2_valid_q <= 1'b0;
+      end
+
+      if (s2_move) begin
+        s3_valid_q <= 1'b1;
+        s3_cluster_q <= s2_cluster_q;
+        s3_at_q <= s2_pos_q + s2_rem;
+        s3_rem_q <= s2_rem;
+        s3_limit_q <= s2_limit_q;
+        s3_field_q <= s2_field_q;
+        s3_mask_q <= s2_mask_q;
+      end else if (s3_apply) begin
+        s3_valid_q <= 1'b0;
+      end else if (s3_valid_q && s3_rem_q != '0) begin
+        s3_rem_q <= s3_rem_q - 1'b1;
+        s3_at_q  <= s3_at_q - 1'b1;
+      end
+    end
+  end
+
+  assign applied_o = s3_apply;
+
+  // SLOT SEQUENCE
+  logic marker_started_q;
+  logic [MARK_CNT_W-1:0] marker_q;  // marker bits left
+  logic prior_done;
+  logic fill_complete;
+
+  always_comb begin
+    prior_done = marker_started_q && marker_q <= MARK_CNT_W'(1);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (rem_q[c] > SEG_POS_W'(1)) begin
+        prior_done = 1'b0;
+      end
+    end
+  end
+
+  assign fill_complete = !s2_valid_q && !s3_valid_q
+      && ((rec_valid_i && rec_slot_i > fill_q) || (!rec_valid_i && rec_done_i));
+  assign slot_begin = go_i && filling && prior_done && fill_complete;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marker_started_q <= 1'b0;
+      marker_q <= '0;
+    end else if (go_i && !marker_started_q) begin
+      marker_started_q <= 1'b1;
+      marker_q <= MARK_CNT_W'(MARKER_W);
+    end else if (marker_q != '0) begin
+      marker_q <= marker_q - 1'b1;
+    end
+  end
+
+  // SLOT BUFFERS
+  logic [SEG_MAX-1:0] write_field;
+  logic [SEG_MAX-1:0] write_mask;
+
+  assign write_field = SEG_MAX'(s3_field_q) << s3_at_q;
+  assign write_mask  = SEG_MAX'(s3_mask_q) << s3_at_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rem_q <= '0;
+      buffer_q <= '0;
+    end else begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        logic [SEG_MAX-1:0] next;
+        next = rem_q[c] != '0 ? buffer_q[c] >> 1 : buffer_q[c];
+        if (s3_apply && s3_cluster_q == CL_SEL_W'(c)) begin
+          next = (next & ~write_mask) | write_field;
+        end
+        buffer_q[c] <= next;
+        rem_q[c] <= slot_begin ? type_len_q[fill_type_q[c]] : less_one(rem_q[c]);
+      end
+    end
+  end
+
+  // CHAIN STREAMS
+  logic [N_CLUSTERS-1:0] shift_q;
+  logic [N_CLUSTERS-1:0] shift_data_q;
+  logic marker_bit;
+
+  assign marker_bit = CHAIN_MARKER[4'(MARKER_W-int'(marker_q))];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shift_q <= '0;
+      shift_data_q <= '0;
+    end else begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        shift_q[c] <= open_i[c] && (marker_q != '0 || rem_q[c] != '0);
+        shift_data_q[c] <= marker_q != '0 ? marker_bit : buffer_q[c][0];
+      end
+    end
+  end
+
+  assign shift_o = shift_q;
+  assign shift_data_o = shift_data_q;
+  assign read_en_o = filling;
+
+  always_comb begin
+    shifted_o = marker_started_q && !filling && marker_q == '0 && shift_q == '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (rem_q[c] != '0) begin
+        shifted_o = 1'b0;
+      end
+    end
+  end
+
+endmodule
