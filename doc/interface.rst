@@ -240,8 +240,8 @@ hold while rst_n (or trst_n for the TAP) is low. CMD_W is 99 and RESP_W is 159.
      - 1
      - clk
      - 0
-     - Repairs loaded. Set by the boot loader, or by CTRL.RELEASE in builds
-       without fuses. Sticky until reset.
+     - Repairs loaded. Set when boot ends in builds with fuses, or by
+       CTRL.RELEASE in any build. Sticky until reset.
    * - irq
      - out
      - 1
@@ -303,7 +303,8 @@ The testbench connects the blocks the way an integrator does:
 - A cluster and its collars share one reset. The hub, each cluster and each
   link pipe may take rst_n through their own pipelines, so they can enter
   and leave reset a few cycles apart in either order (see `Link start and
-  resets`_).
+  resets`_). A link pipe is never reset on its own (see `Link pipe
+  reset`_).
 
 
 tj_cluster
@@ -1580,9 +1581,23 @@ With DIAG set only one memory runs at a time in the whole system, so failing
 words reach the log in march order. The run is done when nothing is pending
 and every cluster is idle.
 
-POWER counts a group's weight from the cycle after its launch. The release
-passes through a register, so the weight leaves POWER two cycles after the
-cluster reports done. The late release can only delay a launch.
+A launch goes to the cluster's link port, which sends DN_LAUNCH once the
+cluster's program copy is current. The port sends program changes as they
+are written, so a run normally finds every copy current and DN_LAUNCH
+follows the launch by one cycle. The group is done when its UP_DONE arrives
+at the port.
+
+POWER counts a group's weight from the cycle after its launch, which is
+before DN_LAUNCH leaves the hub. If UP_DONE is on link_up_valid in cycle a,
+the weight leaves POWER in cycle a+5 (input flop, message flop, done flag and
+the release register). Both margins only delay launches, so power at the
+memories always stays inside the reservation.
+
+A cluster whose link is lost during a run is not waited for. The port
+completes an outstanding group at once with every lane ABORTED, and a group
+launched while the link is down completes the same way without being sent.
+The run therefore ends, and the memories of that cluster need a new run once
+software has reloaded it (see `Resets`_).
 
 Launch policy
 ~~~~~~~~~~~~~
@@ -1647,7 +1662,8 @@ is the larger of two figures:
 
 The run time is CYCLES,
 from START to done, and it must not exceed 1.15 times the bound. The
-scheduler's and cluster's own overhead counts against the margin.
+scheduler's, the links' and the clusters' own overhead counts against the
+margin, and the figure is taken with two link stages in each direction.
 
 Three memory mixes are fixed for this target. Every memory is fault free, the
 run selects ARRAY only, and the array section is the March C- program (10N)
@@ -1690,16 +1706,19 @@ a 32-bit word. On writes, a byte of a RW field whose strobe is low keeps its
 value. PSTRB is ignored on reads, and PPROT is ignored. Bits not listed read
 zero and ignore writes.
 
-The TAP (not yet built) is a second requester on the same registers, with the
-same decode and the same error rules. Its writes always write the whole word.
-One access is served at a time. When both an APB access and a TAP access are
-waiting, APB goes first. The engine is idle for at least the cycle between two
-APB transfers, so a waiting TAP access is served after at most one APB
-transfer. Two accesses to one register have the outcome of their order of
-service.
+The TAP is a second requester on the same registers, with the same decode
+and the same error rules. Its writes always write the whole word. An ENABLE
+write from the TAP's segment network is a third requester, served as a
+whole-word write of ENABLE[c]. One access is served at a time. When several
+wait, APB goes first, then a REGACC access, then a network write. The engine
+is idle for at least the cycle between two APB transfers, so a waiting TAP
+access is served after at most one APB transfer. Two accesses to one
+register have the outcome of their order of service.
 
 Every access has wait states, because decode, write and read data all start
-from flops.
+from flops. A RESULT read and a chain write make a round trip over the
+cluster's link, so their wait states grow with the link stages. Sd and Su
+are the stage counts of the cluster's downstream and upstream link pipes.
 
 .. list-table::
    :header-rows: 1
@@ -1710,10 +1729,9 @@ from flops.
    * - Any register not listed below
      - 2
    * - RESULT[c][m]
-     - 6
+     - 14 + Sd + Su
    * - CHAIN_CTRL or CHAIN_DATA write
-     - 3, plus the cycles from the chain request to the chain controller's
-       acknowledge (see the next table)
+     - See the next table
    * - Fuse or diagnosis register, unit present
      - 3, plus the cycles from the request to the unit's answer
    * - Refused access (PSLVERR)
@@ -1721,8 +1739,10 @@ from flops.
    * - Any access while a TAP access is being served
      - The rest of that access in addition
 
-A chain write therefore has these wait states. n is the number of data bits
-the write shifts, which for UPDATE are the data bits still missing.
+A chain write has these wait states. n is the number of data bits the write
+shifts, which for UPDATE are the data bits still missing. The figures
+include the cluster's own answer time (see `Cluster timing`_). An OPEN makes
+two round trips, one for the command and one for the marker bits.
 
 .. list-table::
    :header-rows: 1
@@ -1731,19 +1751,27 @@ the write shifts, which for UPDATE are the data bits still missing.
    * - Chain command
      - Wait states
    * - OPEN
-     - N_MEMS + 25
+     - N_MEMS + 39 + 2(Sd + Su)
    * - OPEN_ALL or OPEN_NEW
-     - N_MEMS + 28
+     - N_MEMS + 42 + 2(Sd + Su)
    * - SHIFT (CHAIN_DATA write) with n >= 1
-     - n + 7
+     - n + 11 + Sd + Su
    * - SHIFT with every data bit already in
      - 6
    * - UPDATE, marker found
-     - n + 11, or 10 with n = 0
+     - n + 23 + Sd + Su
    * - UPDATE, marker not found
-     - n + 8, or 7 with n = 0
-   * - CLOSE, or SHIFT or UPDATE with no chain open
+     - n + 20 + Sd + Su
+   * - CLOSE
+     - 16 + Sd + Su
+   * - SHIFT or UPDATE with no chain open
      - 5
+
+These figures hold while no other message of the cluster waits for the link.
+A message sent ahead of the request adds its beats. A chain write or RESULT
+read that finds the cluster's link not ready is refused at once with 2 wait
+states. If the link is lost while the access
+waits for its answer, the access ends at once with PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -1829,6 +1857,16 @@ the write shifts, which for UPDATE are the data bits still missing.
      - RW, locked
      - 0
      - [0] FIRST_COME, [1] NO_SHARE, [2] NO_NEED, [3] INDEX_ORDER
+   * - 0x0038
+     - LINK_READY
+     - RO
+     - 0
+     - Bit c: the link of cluster c is ready
+   * - 0x003C
+     - LINK_FAULT
+     - RO
+     - 0
+     - Bit c: a fault or a lost link on cluster c since reset
    * - 0x0040 + 4k
      - BG_TILE[k]
      - RW, locked
@@ -1859,6 +1897,11 @@ the write shifts, which for UPDATE are the data bits still missing.
      - RW
      - every present memory
      - Memory enable mask of cluster c, sampled at START
+   * - 0x0280 + 4c
+     - LINK_STATUS[c]
+     - RO
+     - 0
+     - [15:0] status of cluster c (see `Cluster status`_)
    * - 0x0300
      - CHAIN_CTRL
      - RW
@@ -1874,12 +1917,12 @@ the write shifts, which for UPDATE are the data bits still missing.
      - fuse and boot
      -
      -
-     - Reserved for tj_fuse and tj_boot, not yet built
+     - Served by tj_fuse and tj_boot (see `Fuse store and boot`_)
    * - 0x0500 to 0x05FC
      - diagnosis
      -
      -
-     - Reserved for tj_diag, not yet built
+     - Served by tj_diag (see `Diagnosis log`_)
    * - 0x1000 + 4(32c+m)
      - RESULT[c][m]
      - RO
@@ -1894,10 +1937,14 @@ START, ABORT and RELEASE act only when PSTRB[0] is set, and the phase bits
 a run with the phase bits as they stand after the write, which are those of
 the same write when PSTRB[1] is set. A phase write during a run is accepted
 and used from the next START. ABORT stops the run (see `Abort`_), and has no
-effect and no error while no run is busy. RELEASE sets repair_done in builds
-without fuses, where it stays set until reset, and has no effect in builds
-with fuses. The W1 bits read zero, and DIAG reads zero in a build without the
-diagnosis log. ENABLE bits of absent memories read zero and ignore writes.
+effect and no error while no run is busy. RELEASE sets repair_done, which
+stays set until reset, and sends DN_RELEASE to every cluster whose link is
+ready, so their collars leave the busy state. A cluster whose link is not
+ready does not get it and must be released again once its link is up. In a
+build with fuses RELEASE is refused with ERR_BUSY while boot is busy, and
+after boot it releases the clusters whose marker was not found. The W1 bits
+read zero, and DIAG reads zero in a build without the diagnosis log. ENABLE
+bits of absent memories read zero and ignore writes.
 
 Note that a refused CTRL write has no effect at all. A write that sets START
 while a run is busy is refused, so ABORT, RELEASE and the phase bits of that
@@ -1940,6 +1987,32 @@ are not checked. Note that the reset program is invalid (element 0 has an
 operation count of zero) and the reset budget is zero, so software must load
 both before the first run.
 
+START is also refused with ERR_LINK while the link of any present cluster is
+not ready, and with ERR_BUSY while a chain opened over APB is still open on
+any cluster. A cluster takes no launch while its chain is open, so software
+closes or updates the chain first.
+
+Link status
+~~~~~~~~~~~
+
+LINK_READY and LINK_FAULT gather the ready and fault bits of every cluster's
+status word, and LINK_STATUS[c] gives the whole word. The hub keeps the word
+as follows.
+
+- ready follows the link state. It is low from reset until the first
+  UP_READY with the current epoch, and again from an UP_HELLO on a ready link
+  until the next one.
+- running is set from the launch of a group until its UP_DONE arrives or the
+  link is lost.
+- fault is set by every case that records ERR_LINK in `Faults`_ and by
+  UP_HELLO on a ready link. Only a reset of the hub clears it.
+- chain_error takes the answer to the latest LCH_UPDATE sent by any chain
+  owner (loader, fuse controller or APB), and is set when the marker was not
+  found or the UPDATE was refused.
+- The verdict flags and finished are cleared by START. They count the lanes
+  of every UP_DONE, every memory marked SKIPPED or ABORTED by the scheduler,
+  and the lanes of a group lost with its link, which count as ABORTED.
+
 PSLVERR
 ~~~~~~~
 
@@ -1957,7 +2030,7 @@ zero. A TAP access gets its error flag in the same cases.
        PADDR[1:0] not zero
      - none
    * - Write to a read-only register (ID, BUILD, STATUS, POWER, CYCLES,
-       RESULT)
+       LINK_READY, LINK_FAULT, LINK_STATUS, RESULT)
      - none
    * - Write to a locked register while a run, boot or fuse operation is busy
      - none
@@ -1966,14 +2039,26 @@ zero. A TAP access gets its error flag in the same cases.
      - none
    * - CHAIN_CTRL write with command 6 or 7, or naming an absent cluster
      - none
-   * - CTRL write with START while a run, boot or fuse operation is busy
+   * - CHAIN_CTRL or CHAIN_DATA access, or RESULT read, for a cluster whose
+       link is not ready (the cluster named by a CHAIN_CTRL write, else the
+       selected one)
+     - ERR_LINK
+   * - Chain write or RESULT read whose link is lost before the answer
+     - ERR_LINK
+   * - CTRL write with START while a run, boot or fuse operation is busy, or
+       while a chain is open
      - ERR_BUSY
+   * - CTRL write with RELEASE while boot is busy (builds with fuses)
+     - ERR_BUSY
+   * - CTRL write with START while a present cluster's link is not ready
+     - ERR_LINK
    * - CTRL write with START and an invalid configuration
      - ERR_CONFIG
    * - Write to a fuse or diagnosis register in a build without that unit
      - ERR_NOT_BUILT
 
-A read of a left-out unit's registers returns zero without PSLVERR. Reads of
+When several cases hold, the first row of the table decides the code. A read
+of a left-out unit's registers returns zero without PSLVERR. Reads of
 CHAIN_CTRL and CHAIN_DATA are served during a run. The cluster selected for
 CHAIN_DATA is always present, because a CHAIN_CTRL write naming an absent
 cluster is refused.
@@ -1992,38 +2077,55 @@ Code Name             Cause
 5    ERR_FUSE_BIT     Fuse bit refused or read back wrong
 6    ERR_FUSE_CRC     Pass with a bad CRC found at boot
 7    ERR_NOT_BUILT    Write to a register of a unit the build leaves out
+8    ERR_LINK         Request to a cluster whose link is not ready, a link
+                      lost under a request, or a fault on a link
 ==== ================ =========================================================
 
 ERROR keeps the first code recorded since it was last cleared, and later
-codes are dropped.
+codes are dropped. Codes also come from the fuse controller, the loader and
+the link ports, independently of the access being served. When several
+arrive in one cycle, the one kept is, in this order, the code of the access
+being served, ERR_CHAIN of an APB UPDATE, ERR_LINK of an access whose link
+was lost, then the fuse controller's, the loader's and the link ports'.
 
 
 Abort
 -----
 
-ABORT stops every running group at the next operation boundary. If the
-ABORT write completes (PREADY high) in cycle t, test operations continue on
-cl_cmd through cycle t+3 and none appears from cycle t+4 on. Management
+ABORT stops every running group at the next operation boundary. Management
 commands still waiting in the group are dropped. The collars' responses
 drain, every lane of the group gets MG_CLEAR_NEW and the verdict ABORTED,
-and the collars return to mission mode. No group launches after cycle t,
-and a group launched in cycle t is aborted at once. Enabled memories that
-were never launched are marked ABORTED. Memories that finished before the
-abort keep their verdicts.
+and the collars return to mission mode. No group launches after the cycle
+the ABORT write completes, and a group launched in that cycle is aborted at
+once. Enabled memories that were never launched are marked ABORTED.
+Memories that finished before the abort keep their verdicts.
 
-The abort reaches the groups one cycle after the write completes. A group
-that has already begun its end step (step 7 of `Group flow`_) finishes
-normally and keeps its verdicts. Because that point is not seen at the
-ports, a lane that finishes close to the abort may end with either verdict.
+The abort travels to each cluster as DN_ABORT. If the ABORT write completes
+(PREADY high) in cycle t, DN_ABORT is on link_dn_valid of every cluster with
+a running group by cycle t+4 (t+3 unless the group was launched in cycle t).
+With Sd stages on the cluster's downstream link, test operations continue on
+that cluster's cmd_o through cycle t+Sd+8 at most and none appears from
+cycle t+Sd+9 on (see `Cluster timing`_).
+
+A group that has already begun its end step (step 7 of `Group flow`_), or
+whose UP_DONE has left the cluster, finishes normally and keeps its
+verdicts. Because that point is not seen at the ports, a lane that finishes
+close to the abort may end with either verdict.
 
 
 Resets
 ------
 
+The hub, each cluster with its collars and each link pipe may be reset
+through their own pipelines, so they can enter and leave reset a few cycles
+apart in either order. The link start of `Link start and resets`_ brings
+every link back after any such reset. A reset of the whole subsystem is
+described first, then a reset of the hub alone and of one cluster alone.
+
 clk reset
 ~~~~~~~~~
 
-While rst_n is low:
+While rst_n is low everywhere:
 
 - pready is low, and a transfer in its access phase is not taken and has no
   effect
@@ -2031,8 +2133,8 @@ While rst_n is low:
   NOT_TESTED
 - every collar holds func_busy_o high, drives its memory port idle and clears
   its active and shadow registers and committed flags
-- cl_cmd, cl_chain_en, cl_chain_si, fuse_rd, fuse_pgm, repair_done and irq
-  are low
+- link_dn_valid, fuse_rd, fuse_pgm, repair_done and irq are low, and so are
+  every cluster's up_valid_o, cmd_o, chain_en_o and repair_done_o
 - the registers return to their reset values
 
 Memory contents are not touched. A run, open chain access or fuse operation in
@@ -2040,10 +2142,63 @@ progress is lost. The TAP keeps running on tck, and its requests wait (see
 `TAP`_).
 
 A transfer whose setup phase is in the first cycle after rst_n rises is
-served normally. In a build with fuses the boot loader starts at once, so
-START and writes to locked registers are refused until it ends. In a build
-without fuses nothing runs, and the collars stay busy until software loads
-the chains and writes CTRL.RELEASE.
+served normally. Every link starts as not ready, so a chain access or RESULT
+read is refused with ERR_LINK and START with ERR_LINK until LINK_READY shows
+every cluster. With no stages and the cluster out of reset, a link is ready
+about LINK_DRAIN + 10 cycles after the hub's reset ends. In a build with
+fuses the boot loader starts at once and waits for every link, so START and
+writes to locked registers are refused until it ends. In a build without
+fuses nothing runs, and the collars stay busy until software loads the
+chains and writes CTRL.RELEASE.
+
+Hub reset alone
+~~~~~~~~~~~~~~~
+
+A reset of tj_top alone returns the registers, the scheduler, the link
+ports and the optional units to their reset values, as above. The clusters
+keep running until the new DN_SYNC reaches them.
+
+- Every link port drops upstream traffic for LINK_DRAIN cycles and then
+  synchronizes with epoch 0. The DN_SYNC aborts a running group in the
+  cluster, so its lanes read ABORTED, and closes an open chain without
+  update.
+- The clusters keep their result records, their collars' repair state and
+  their repair_done_o. RESULT therefore reads the records of the earlier
+  run, while POWER, CYCLES and STATUS start from zero.
+- The program registers and the type table are back at their reset values,
+  and every cluster gets the whole program again once its link is ready.
+- The repair_done pin is low again. In a build with fuses the boot loader
+  runs again and reloads every chain. In a build without fuses software
+  writes CTRL.RELEASE to raise the pin, and the collars stay released.
+
+Cluster reset alone
+~~~~~~~~~~~~~~~~~~~
+
+A reset of one cluster and its collars clears that cluster's result records
+and repair state, lowers its repair_done_o, so its collars are busy again,
+and makes it send UP_HELLO. The hub sees UP_HELLO on a ready link and acts
+as follows.
+
+- ERR_LINK is recorded and the cluster's fault bit is set.
+- An outstanding group completes at once with every lane ABORTED, and its
+  power is released. A run in progress goes on without that cluster (see
+  `Scheduler and power`_).
+- An outstanding chain command or result read is refused, so the APB access
+  that waits for it gets PSLVERR and ERR_LINK. An open APB chain is closed.
+- The port synchronizes again with the next epoch and sends the whole
+  program once the link is ready.
+
+Software must load the cluster's repairs again and write CTRL.RELEASE. A
+cluster reset that ends before the hub's own link start has finished is not
+seen as a fault.
+
+Link pipe reset
+~~~~~~~~~~~~~~~
+
+A link pipe must be reset together with the hub, with its cluster or with
+both. A pipe reset alone can drop a whole message. A dropped answer leaves
+its request waiting, and only a reset of the hub or of the cluster ends the
+wait.
 
 TAP reset
 ~~~~~~~~~
@@ -2069,9 +2224,9 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - APB and TAP access to one register
-     - Served one at a time, APB first when both wait. The outcome is that of
-       the order of service.
+   * - APB, TAP and network access to one register
+     - Served one at a time, APB first, then REGACC, then a network ENABLE
+       write. The outcome is that of the order of service.
    * - Management command and test operation in one cycle
      - Both are carried. The test operation uses the repair state from
        before the command.
@@ -2081,9 +2236,8 @@ Requests that meet
      - The whole write is refused (PSLVERR, ERR_BUSY), so the ABORT is lost
    * - START and ABORT in one write while idle
      - The run starts, and ABORT has no effect because no run was busy
-   * - START while a chain is open
-     - The run starts. It does not touch the shadow registers, and a later
-       UPDATE replaces its soft repairs.
+   * - START while a chain opened over APB is open
+     - PSLVERR, ERR_BUSY, nothing starts. The chain stays open.
    * - CHAIN_CTRL or CHAIN_DATA write during a run, boot or fuse operation
      - PSLVERR, no effect. Reads are served.
    * - A locked register written during a run, boot or fuse operation
@@ -2097,10 +2251,12 @@ Requests that meet
    * - ABORT and a lane finishing in one cycle
      - Either verdict (see `Abort`_)
    * - ERROR cleared in the cycle a new error is recorded
-     - Cannot happen in this build. Every code is recorded by the access
-       that causes it, ERR_CHAIN in the response cycle of the UPDATE, and
-       accesses are served one at a time. Should the two meet, a new code
-       is kept if ERROR is zero, and is lost to the clear otherwise.
+     - A new code is kept if ERROR was zero, and is lost to the clear
+       otherwise. Codes of the fuse controller, the loader and the link
+       ports can meet a clear.
+   * - Several error codes in one cycle
+     - One is kept, in the order given in `Error codes`_. IRQ_STATUS[1] is
+       set once.
    * - IRQ_STATUS bit cleared in the cycle it is set
      - The bit stays set
    * - Chain UPDATE of a cluster and soft repairs of an earlier run
@@ -2111,9 +2267,26 @@ Requests that meet
        the budget holds after every launch
    * - RESULT read during a run
      - The current record. A memory not finished yet reads NOT_TESTED.
+   * - RESULT read and UP_DONE of the same memory
+     - The read returns the final record if its DN_RESULT leaves after the
+       UP_DONE has arrived. Otherwise either record.
    * - CTRL.RELEASE during a run
      - repair_done rises. Memories in a running group stay busy until their
        group ends.
+   * - CTRL.RELEASE while a cluster's link is not ready
+     - repair_done rises. That cluster gets no DN_RELEASE, and software
+       writes RELEASE again once its link is ready.
+   * - Chain write or RESULT read and a cluster reset
+     - Refused before it is sent if the link is already down, else answered
+       as refused when UP_HELLO arrives. PSLVERR and ERR_LINK in both cases.
+   * - Program register written while a link resynchronizes
+     - The write is kept in the hub, and the cluster gets the whole program
+       once its link is ready
+   * - Launch and a program write for one cluster
+     - Cannot meet during a run, because the program is locked. DN_LAUNCH
+       always waits until every change has been sent.
+   * - Two clusters' link errors in one cycle
+     - ERR_LINK is recorded once, and each cluster's fault bit is set
 
 
 TAP

@@ -18,16 +18,31 @@
 #define TJ_SEC_ARRAY       0x002Cu
 #define TJ_SEC_VERIFY      0x0030u
 #define TJ_POLICY          0x0034u
+#define TJ_LINK_READY      0x0038u
+#define TJ_LINK_FAULT      0x003Cu
 #define TJ_BG_TILE(k)      (0x0040u + 4u * (uint32_t)(k))
 #define TJ_BG_FLAGS(k)     (0x0060u + 4u * (uint32_t)(k))
 #define TJ_ELEM(e)         (0x0080u + 4u * (uint32_t)(e))
 #define TJ_TYPE_GEOM(t)    (0x0100u + 8u * (uint32_t)(t))
 #define TJ_TYPE_AUX(t)     (0x0104u + 8u * (uint32_t)(t))
 #define TJ_ENABLE(c)       (0x0200u + 4u * (uint32_t)(c))
+#define TJ_LINK_STATUS(c)  (0x0280u + 4u * (uint32_t)(c))
 #define TJ_CHAIN_CTRL      0x0300u
 #define TJ_CHAIN_DATA      0x0304u
 #define TJ_FUSE_BASE       0x0400u
+#define TJ_FUSE_CTRL       0x0400u
+#define TJ_FUSE_STATUS     0x0404u
+#define TJ_FUSE_PULSE      0x0408u
+#define TJ_FUSE_ERR_ADDR   0x040Cu
+#define TJ_FUSE_ERR_COUNT  0x0410u
+#define TJ_BOOT_STATUS     0x0414u
+#define TJ_BOOT_CHAIN_ERR  0x0418u
 #define TJ_DIAG_BASE       0x0500u
+#define TJ_DIAG_CTRL       0x0500u
+#define TJ_DIAG_COUNT      0x0504u
+#define TJ_DIAG_OVERFLOW   0x0508u
+#define TJ_DIAG_INDEX      0x050Cu
+#define TJ_DIAG_DATA(k)    (0x0510u + 4u * (uint32_t)(k))
 #define TJ_RESULT(c, m)    (0x1000u + 4u * (32u * (uint32_t)(c) + (uint32_t)(m)))
 
 #define TJ_ID_VALUE        0x544A0100u
@@ -162,6 +177,18 @@
 #define TJ_CHAIN_CTRL_WRITE(cmd, cluster) \
   ((((uint32_t)(cmd)) & 0x7u) | ((((uint32_t)(cluster)) & 0x1Fu) << TJ_CHAIN_CLUSTER_SHIFT))
 
+/* LINK_STATUS */
+#define TJ_LINK_READY_FLAG        (1u << 0)
+#define TJ_LINK_RUNNING           (1u << 1)
+#define TJ_LINK_FAULT_FLAG        (1u << 2)
+#define TJ_LINK_CHAIN_ERROR       (1u << 3)
+#define TJ_LINK_ANY_REPAIRED      (1u << 4)
+#define TJ_LINK_ANY_UNREPAIRABLE  (1u << 5)
+#define TJ_LINK_ANY_VERIFY_FAIL   (1u << 6)
+#define TJ_LINK_ANY_OTHER         (1u << 7)
+#define TJ_LINK_FINISHED_SHIFT    8u
+#define TJ_LINK_FINISHED_MASK     (0x3Fu << TJ_LINK_FINISHED_SHIFT)
+
 /* RESULT */
 #define TJ_RESULT_VERDICT_SHIFT   0u
 #define TJ_RESULT_VERDICT_MASK    (0x7u << TJ_RESULT_VERDICT_SHIFT)
@@ -195,5 +222,6 @@
 #define TJ_ERR_FUSE_BIT           5u
 #define TJ_ERR_FUSE_CRC           6u
 #define TJ_ERR_NOT_BUILT          7u
+#define TJ_ERR_LINK               8u
 
 #endif

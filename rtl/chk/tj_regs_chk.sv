@@ -16,6 +16,8 @@ module tj_regs_chk
     input logic                          acc_req,
     input logic                          acc_ack,
     input logic                          acc_error,
+    input logic                          net_req,
+    input logic                          net_ack,
     input logic                          busy,
     input logic                          start,
     input logic        [    POWER_W-1:0] budget,
@@ -62,6 +64,12 @@ module tj_regs_chk
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) !(pready && acc_ack));
 
+  // NETWORK ENABLE WRITES
+  a_net_ack_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) net_ack |-> net_req);
+  a_net_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !(net_ack && (pready || acc_ack)));
+
   // LOCKS
   a_no_start_busy :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
@@ -97,6 +105,8 @@ bind tj_regs tj_regs_chk u_regs_chk (
     .acc_req   (regacc.req),
     .acc_ack   (regacc.ack),
     .acc_error (regacc.error),
+    .net_req   (net.wr_req),
+    .net_ack   (net.wr_ack),
     .busy      (busy_any),
     .start     (start_q),
     .budget    (budget_q),
