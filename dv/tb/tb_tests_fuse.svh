@@ -925,6 +925,7 @@ class test_fuse_locks extends tb_fuse_test;
     bit done;
     int list[$];
     bit [31:0] word;
+    repair_state_t merged[int];
 
     require_fuse(ok);
     if (!ok) return;
@@ -944,6 +945,8 @@ class test_fuse_locks extends tb_fuse_test;
     wait_repair_done(4 * BOOT_LIMIT, done);
     check_error(ERR_BUSY, "after the writes during boot");
     check_unchanged("boot");
+    store.merge(merged);
+    check_registers(merged, "boot with refused writes");
 
     // during a program pass
     standard_setup();
