@@ -609,7 +609,7 @@ Cluster side:
    latches, program copy and repair_done_o are kept through a DN_SYNC.
 
 While a cluster's link is not ready, the hub refuses every request for it
-without waiting: a CHAIN_CTRL or CHAIN_DATA access and a RESULT read get
+without waiting: a CHAIN_CTRL or CHAIN_DATA write and a RESULT read get
 PSLVERR and ERR_LINK, START gets PSLVERR and ERR_LINK when any present
 cluster is not ready, and the boot loader waits until every cluster is
 ready. A cluster reset alone clears that cluster's repairs. The hub records
@@ -1939,8 +1939,11 @@ the same write when PSTRB[1] is set. A phase write during a run is accepted
 and used from the next START. ABORT stops the run (see `Abort`_), and has no
 effect and no error while no run is busy. RELEASE sets repair_done, which
 stays set until reset, and sends DN_RELEASE to every cluster whose link is
-ready, so their collars leave the busy state. A cluster whose link is not
-ready does not get it and must be released again once its link is up. In a
+ready, so their collars leave the busy state. If the RELEASE write completes
+in cycle t, repair_done is high from cycle t+1 and the collars of a cluster
+with Sd downstream stages leave the busy state in cycle t+Sd+6. A cluster
+whose link is not ready does not get DN_RELEASE and must be released again
+once its link is up. In a
 build with fuses RELEASE is refused with ERR_BUSY while boot is busy, and
 after boot it releases the clusters whose marker was not found. The W1 bits
 read zero, and DIAG reads zero in a build without the diagnosis log. ENABLE
@@ -2039,7 +2042,7 @@ zero. A TAP access gets its error flag in the same cases.
      - none
    * - CHAIN_CTRL write with command 6 or 7, or naming an absent cluster
      - none
-   * - CHAIN_CTRL or CHAIN_DATA access, or RESULT read, for a cluster whose
+   * - CHAIN_CTRL or CHAIN_DATA write, or RESULT read, for a cluster whose
        link is not ready (the cluster named by a CHAIN_CTRL write, else the
        selected one)
      - ERR_LINK
@@ -2059,7 +2062,8 @@ zero. A TAP access gets its error flag in the same cases.
 
 When several cases hold, the first row of the table decides the code. A read
 of a left-out unit's registers returns zero without PSLVERR. Reads of
-CHAIN_CTRL and CHAIN_DATA are served during a run. The cluster selected for
+CHAIN_CTRL and CHAIN_DATA are served during a run and while the link is not
+ready, because they return state kept in the hub. The cluster selected for
 CHAIN_DATA is always present, because a CHAIN_CTRL write naming an absent
 cluster is refused.
 
@@ -2142,10 +2146,10 @@ progress is lost. The TAP keeps running on tck, and its requests wait (see
 `TAP`_).
 
 A transfer whose setup phase is in the first cycle after rst_n rises is
-served normally. Every link starts as not ready, so a chain access or RESULT
+served normally. Every link starts as not ready, so a chain write or RESULT
 read is refused with ERR_LINK and START with ERR_LINK until LINK_READY shows
 every cluster. With no stages and the cluster out of reset, a link is ready
-about LINK_DRAIN + 10 cycles after the hub's reset ends. In a build with
+about LINK_DRAIN + 10 + Sd + Su cycles after the hub's reset ends. In a build with
 fuses the boot loader starts at once and waits for every link, so START and
 writes to locked registers are refused until it ends. In a build without
 fuses nothing runs, and the collars stay busy until software loads the
@@ -2512,19 +2516,117 @@ Boot
 ~~~~
 
 After reset release in a build with fuses, tj_boot waits until every
-present cluster's link is ready. It then walks the passes and checks each
-CRC, skipping and counting bad passes (ERR_FUSE_CRC). It reads the valid
-passes again as up to four streams and merges them by slot and cluster, the
-later pass winning where two name the same spare. Each slot is applied to a
-66-bit buffer per cluster and shifted into all chains in parallel behind
-the marker, where a cluster with a shorter segment idles. Every chain is
-then updated, and DN_RELEASE goes to every cluster whose marker was found.
-The collars of a cluster whose marker was not found stay busy until
-software writes CTRL.RELEASE, and that cluster's bit is set in
-BOOT_CHAIN_ERR with ERR_CHAIN recorded. repair_done rises when boot ends,
-within 6,000 cycles of reset release for 1,024 memories and 150 records.
-A reset during boot stops it, and boot starts again from the beginning
-after the reset ends.
+present cluster's link is ready and then loads the chains from the array.
+It holds no repair image. Fuse contents pass through a byte window per
+stream and one 66-bit slot buffer per cluster on their way to the chains.
+
+1. The walk reads the array from word 0 and checks every pass by its
+   majority count and CRC. A bad pass is counted, and ERR_FUSE_CRC is
+   recorded for it. LCH_OPEN goes to every cluster during the walk, with
+   the cluster's chain length from the type table and TYPE_MAP.
+2. The valid passes are read again as up to four record streams and merged
+   by (slot, cluster). Among records with the same key the earlier pass is
+   applied first, so the later pass wins where two name the same spare.
+   Once every cluster has answered its LCH_OPEN, the marker is shifted into
+   every chain, then slot 0, slot 1 and so on. In each slot every cluster
+   shifts its own memory's segment and a cluster with a shorter segment
+   idles. The records of the next slot are written into the slot buffers
+   while the current slot shifts out.
+3. When the last slot has left, LCH_UPDATE goes to every cluster. A cluster
+   whose marker was found gets DN_RELEASE. Every other cluster gets its bit
+   in BOOT_CHAIN_ERR and no DN_RELEASE, so its collars stay busy until
+   software writes CTRL.RELEASE. ERR_CHAIN is recorded once when any
+   cluster failed.
+
+The loader is busy from the first cycle after rst_n rises. It requests
+DN_RELEASE in its last busy cycle, and its done output, which sets
+repair_done, rises in the next one. repair_done must rise within 6,000
+cycles of reset release with 1,024 memories and 150 records.
+
+Walk and records
+^^^^^^^^^^^^^^^^
+
+The walk ends at an all-zero header, after the fourth pass, where fewer
+than 32 bits remain, or at a header whose count runs past the array. A
+header that is not all zero always starts a pass, and a majority count of
+zero gives a pass of 48 bits. A pass whose count runs past the array is
+counted as found and bad. BOOT_STATUS reports what the walk found:
+
+- Passes found counts every pass walked, good or bad.
+- Bad passes counts the passes with a wrong CRC or a count that runs past
+  the array. Bit 2 is set when there is at least one.
+- Records applied counts the records written into a slot buffer, including
+  records that a later pass overwrites.
+
+A record is applied only when it names a present cluster (below
+N_CLUSTERS), a present memory (below N_MEMS) and a spare that the memory's
+type has. Other records are dropped and not counted. A row record keeps the
+low rb bits of its address and a column record keeps bits [20:13]. Spares
+that no valid record names are shifted in as zero, and so is the pad bit
+of a memory without spares.
+
+Records must be in chain order within a pass. The merge takes a record
+when every stream holds one, lowest key first, and a record whose slot has
+already been shifted when the merge reaches it is dropped. Only a pass
+written out of chain order can lose records this way.
+
+Chains and links
+^^^^^^^^^^^^^^^^
+
+Shifts go to a cluster only between the answer to its LCH_OPEN and its
+LCH_UPDATE, and only while its link is ready. A cluster fails the boot,
+with its bit in BOOT_CHAIN_ERR, when its LCH_OPEN or LCH_UPDATE is refused,
+when its marker is not found, or when its link restarts during the boot
+(the restart closes the chain, so the update is refused).
+
+A reset of the hub during boot stops the boot, and it starts again from
+the link wait after the reset ends. The link restart closes every open
+chain without update, so the chains are loaded again from the start.
+
+Fuse reads go through the fuse controller with one read outstanding. The
+walk reads every word from word 0 up to the end of the list, and may read
+one word beyond it. The streams read again every word that holds a record
+of a valid pass, so a word shared by two passes is read once per stream.
+
+Timing
+^^^^^^
+
+With 1,024 memories of 66-bit segments, 150 records in four passes, a
+fuse read every five cycles and two link stages in each direction, boot
+takes the following.
+
+============================== ========= ======================================
+Step                           Cycles    Source
+============================== ========= ======================================
+link ready                     42        LINK_DRAIN and the DN_SYNC round trip
+walk                           606       120 words at about five cycles each
+shift                          2,128     marker and 32 slots of 66 bits
+slot waits                     121       records placed after their slot ended
+update and release             15        LCH_UPDATE round trip, DN_RELEASE
+total                          2,912     unit testbench, 2,911 and 2,913
+============================== ========= ======================================
+
+The LCH_OPEN answers come back during the walk, so the marker starts as
+soon as the walk ends, and the first records are read while it shifts.
+A slot's first shift follows the previous slot's last shift at once when
+its records are already in place. A record waits only while the bits of the
+slot being shifted still cover its field, so a column record of a 66-bit
+segment can hold its slot back until the end of the previous slot, and
+the records behind it follow at one per cycle.
+
+Staging
+^^^^^^^
+
+At 32 clusters the loader holds 2,531 bits of fuse contents.
+
+==================================== ======
+Storage                              Bits
+==================================== ======
+slot buffers, 32 x 66                2,112
+stream windows, 4 x 64               256
+walk byte window and header          96
+merged record and record pipeline    67
+==================================== ======
 
 Registers
 ~~~~~~~~~

@@ -213,13 +213,11 @@ module tj_regs
   assign is_link_status = req_addr_q[7];
   assign release_cmd = req_write_q && req_addr_q == A_CTRL && req_strb_q[0] && req_wdata_q[2];
 
-  // Chain and result accesses need the cluster's link. Absent clusters are refused earlier.
+  // Chain writes and result reads need the cluster's link. Absent clusters are
+  // refused earlier, and chain reads are served from the hub.
   always_comb begin
     link_refused = 1'b0;
     if (is_chain && req_write_q && !link_ready[chain_target]) begin
-      link_refused = 1'b1;
-    end
-    if (is_chain && !req_write_q && !link_ready[chain_sel_q]) begin
       link_refused = 1'b1;
     end
     if (is_result && !link_ready[result_cluster]) begin
