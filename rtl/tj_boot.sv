@@ -7,16 +7,16 @@ module tj_boot
     parameter int N_MEMS = 4,
     parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = '0
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           tj_fuse_rd_if.boot             fuse_rd,
-           tj_chain_port_if.master        chain        [N_CLUSTERS],
-    input  type_entry_t       [TYPES-1:0] type_table_i,
-    output logic                          busy_o,
-    output logic                          done_o,
-    output logic              [     63:0] status_o,       // [31:0] BOOT_STATUS, [63:32] BOOT_CHAIN_ERR
-    output logic                          err_valid_o,
-    output error_e                        err_code_o
+    input logic clk,
+    input logic rst_n,
+    tj_fuse_rd_if.boot fuse_rd,
+    tj_chain_port_if.master chain[N_CLUSTERS],
+    input type_entry_t [TYPES-1:0] type_table_i,
+    output logic busy_o,
+    output logic done_o,
+    output logic [63:0] status_o,  // [31:0] BOOT_STATUS, [63:32] BOOT_CHAIN_ERR
+    output logic err_valid_o,
+    output error_e err_code_o
 );
 
   localparam int APPLIED_W = 16;

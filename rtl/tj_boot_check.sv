@@ -3,23 +3,23 @@ module tj_boot_check
   import tj_pkg::*;
   import tj_boot_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                start_i,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 start_i,
     // fuse reads
-    output logic                                rd_req_o,
-    output logic [FUSE_WORD_AW-1:0]             rd_addr_o,
-    input  logic                                rd_busy_i,
-    input  logic                                rd_ack_i,
-    input  logic [ FUSE_WORD_W-1:0]             rd_data_i,
+    output logic                                 rd_req_o,
+    output logic [FUSE_WORD_AW-1:0]              rd_addr_o,
+    input  logic                                 rd_busy_i,
+    input  logic                                 rd_ack_i,
+    input  logic [ FUSE_WORD_W-1:0]              rd_data_i,
     // passes found
-    output logic                                done_o,
-    output logic [      PASSES-1:0]             pass_valid_o,
+    output logic                                 done_o,
+    output logic [      PASSES-1:0]              pass_valid_o,
     output logic [      PASSES-1:0][BYTE_AW-1:0] pass_start_o,  // byte address of the header
     output logic [      PASSES-1:0][COUNT_W-1:0] pass_count_o,
-    output logic [  PASS_CNT_W-1:0]             found_o,
-    output logic [  PASS_CNT_W-1:0]             bad_o,
-    output logic                                bad_pulse_o
+    output logic [  PASS_CNT_W-1:0]              found_o,
+    output logic [  PASS_CNT_W-1:0]              bad_o,
+    output logic                                 bad_pulse_o
 );
 
   localparam int END_W = BYTE_AW + 3;
@@ -27,7 +27,8 @@ module tj_boot_check
   typedef enum logic [2:0] {
     CK_IDLE,
     CK_HEADER,
-    CK_EVAL,
+    CK_COUNT,
+    CK_FIT,
     CK_RECORDS,
     CK_CRC,
     CK_END
@@ -46,7 +47,7 @@ module tj_boot_check
   logic [WINDOW_CNT_W-1:0] kept;
   logic [2*FUSE_WORD_W-1:0] arriving;
 
-  assign walking = state_q inside {CK_HEADER, CK_EVAL, CK_RECORDS, CK_CRC};
+  assign walking = state_q inside {CK_HEADER, CK_COUNT, CK_FIT, CK_RECORDS, CK_CRC};
   assign rd_req_o = walking && !pending_q && !rd_busy_i && int'(word_q) < FUSE_WORDS
       && count_q <= WINDOW_CNT_W'(WORD_BYTES);
   assign rd_addr_o = word_q[FUSE_WORD_AW-1:0];
@@ -98,7 +99,8 @@ module tj_boot_check
   logic [PASSES-1:0][BYTE_AW-1:0] pass_start_q;
   logic [PASSES-1:0][COUNT_W-1:0] pass_count_q;
 
-  logic [COUNT_W-1:0] header_count;
+  logic [COUNT_W-1:0] rec_count_q;  // record count by majority
+  logic [REC_BYTES_W-1:0] rec_bytes_q;
   logic [END_W-1:0] pass_end;
   logic pass_fits;
   logic crc_good;
@@ -106,8 +108,7 @@ module tj_boot_check
   logic last_pass;
   logic [1:0] slot;
 
-  assign header_count = majority_count(header_q[3*COUNT_W-1:0]);
-  assign pass_end = END_W'(start_q) + END_W'(HEADER_BYTES + CRC_BYTES) + END_W'(record_bytes_of(header_count));
+  assign pass_end = END_W'(start_q) + END_W'(HEADER_BYTES + CRC_BYTES) + END_W'(rec_bytes_q);
   assign pass_fits = pass_end <= END_W'(FUSE_BYTES);
   assign crc_good = {data, crc_low_q} == crc_q;
   assign next_start = pos_q + 1'b1;
@@ -122,6 +123,8 @@ module tj_boot_check
       field_q <= '0;
       crc_q <= CRC_INIT;
       crc_low_q <= '0;
+      rec_count_q <= '0;
+      rec_bytes_q <= '0;
       left_q <= '0;
       pos_q <= '0;
       start_q <= '0;
@@ -160,27 +163,32 @@ module tj_boot_check
             crc_q <= crc_byte(crc_q, data);
             field_q <= field_q + 1'b1;
             if (field_q == 2'(HEADER_BYTES - 1)) begin
-              state_q <= CK_EVAL;
+              state_q <= CK_COUNT;
             end
           end
         end
 
-        // An all-zero header ends the list. A count that runs past the array
-        // leaves nothing to walk behind it, so the walk also ends there.
-        CK_EVAL: begin
-          if (header_q == '0) begin
-            state_q <= CK_END;
-          end else if (!pass_fits) begin
+        // An all-zero header ends the list.
+        CK_COUNT: begin
+          rec_count_q <= majority_count(header_q[3*COUNT_W-1:0]);
+          rec_bytes_q <= record_bytes_of(majority_count(header_q[3*COUNT_W-1:0]));
+          state_q <= header_q == '0 ? CK_END : CK_FIT;
+        end
+
+        // A count that runs past the array leaves nothing to walk behind it,
+        // so the walk ends there too.
+        CK_FIT: begin
+          if (!pass_fits) begin
             pass_start_q[slot] <= start_q;
-            pass_count_q[slot] <= header_count;
+            pass_count_q[slot] <= rec_count_q;
             found_q <= found_q + 1'b1;
             bad_q <= bad_q + 1'b1;
             bad_pulse_q <= 1'b1;
             state_q <= CK_END;
           end else begin
-            left_q <= record_bytes_of(header_count);
+            left_q  <= rec_bytes_q;
             field_q <= '0;
-            state_q <= header_count == '0 ? CK_CRC : CK_RECORDS;
+            state_q <= rec_count_q == '0 ? CK_CRC : CK_RECORDS;
           end
         end
 
@@ -202,7 +210,7 @@ module tj_boot_check
             end else begin
               pass_valid_q[slot] <= crc_good;
               pass_start_q[slot] <= start_q;
-              pass_count_q[slot] <= header_count;
+              pass_count_q[slot] <= rec_count_q;
               found_q <= found_q + 1'b1;
               if (!crc_good) begin
                 bad_q <= bad_q + 1'b1;

@@ -26,7 +26,7 @@ package tj_boot_pkg;
   localparam logic [15:0] CRC_POLY = 16'h1021;
 
   typedef struct packed {
-    logic [ROW_W-1:0]     addr;  // row address, or bit index in [7:0]
+    logic [ROW_W-1:0]     addr;     // row address, or bit index in [7:0]
     logic [1:0]           spare;
     logic                 col;
     logic [CLUSTER_W-1:0] cluster;

@@ -7,31 +7,32 @@ module tj_boot_slots
     parameter int N_MEMS = 4,
     parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = '0
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  type_entry_t [     TYPES-1:0]                 type_table_i,
+    input logic clk,
+    input logic rst_n,
+    input type_entry_t [TYPES-1:0] type_table_i,
     // chain lengths for the open
-    output logic                                         len_ready_o,
-    output logic        [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len_o,
+    output logic len_ready_o,
+    output logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len_o,
     // merged records
-    input  logic                                         rec_valid_i,
-    input  fuse_record_t                                 rec_i,
-    input  logic        [    SLOT_W-1:0]                 rec_slot_i,
-    input  logic                                         rec_done_i,
-    output logic                                         rec_take_o,
-    output logic                                         read_en_o,  // slots left to fill
-    output logic                                         applied_o,  // a record went into a slot buffer
+    input logic rec_valid_i,
+    input fuse_record_t rec_i,
+    input logic [SLOT_W-1:0] rec_slot_i,
+    input logic rec_done_i,
+    output logic rec_take_o,
+    output logic read_en_o,  // slots left to fill
+    output logic applied_o,  // a record went into a slot buffer
     // chain streams
-    input  logic                                         go_i,
-    input  logic        [N_CLUSTERS-1:0]                 open_i,
-    output logic        [N_CLUSTERS-1:0]                 shift_o,
-    output logic        [N_CLUSTERS-1:0]                 shift_data_o,
-    output logic                                         shifted_o
+    input logic go_i,
+    input logic [N_CLUSTERS-1:0] open_i,
+    output logic [N_CLUSTERS-1:0] shift_o,
+    output logic [N_CLUSTERS-1:0] shift_data_o,
+    output logic shifted_o
 );
 
   localparam int FIELD_W = ROW_ENTRY_MAX;  // widest spare entry
   localparam int MARK_CNT_W = $clog2(MARKER_W + 1);
   localparam int ARITH_W = 9;  // room for positions of an invalid type entry
+  localparam int ENTRY_W = 5;
   localparam int CL_SEL_W = N_CLUSTERS > 1 ? $clog2(N_CLUSTERS) : 1;
   localparam logic [SEG_POS_W-1:0] SEG_TOP = SEG_POS_W'(SEG_MAX - 1);
 
@@ -50,15 +51,31 @@ module tj_boot_slots
     return value == '0 ? '0 : value - 1'b1;
   endfunction
 
-  // TYPE LENGTHS
+  // TYPE GEOMETRY
+  // Registered per type, so a record decode only selects and adds.
+  typedef struct packed {
+    logic [SEG_POS_W-1:0] col_base;   // position of column entry 0
+    logic [ENTRY_W-1:0]   row_entry;  // enable and row bits
+    logic [2:0]           rows;
+    logic [1:0]           cols;
+  } geometry_t;
+
   logic [TYPES-1:0][SEG_LEN_W-1:0] type_len_q;
+  geometry_t [TYPES-1:0] geometry_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       type_len_q <= '0;
+      geometry_q <= '0;
     end else begin
       for (int t = 0; t < TYPES; t++) begin
+        logic [ENTRY_W-1:0] row_entry;
+        row_entry = ENTRY_W'(row_bits_of(type_table_i[t])) + 1'b1;
         type_len_q[t] <= seg_len_of(type_table_i[t]);
+        geometry_q[t].col_base <= SEG_POS_W'(type_table_i[t].spare_rows) * SEG_POS_W'(row_entry);
+        geometry_q[t].row_entry <= row_entry;
+        geometry_q[t].rows <= type_table_i[t].spare_rows;
+        geometry_q[t].cols <= type_table_i[t].spare_cols;
       end
     end
   end
@@ -78,8 +95,7 @@ module tj_boot_slots
       len_step_q <= len_step_q + 1'b1;
       if (len_step_q != '0) begin
         for (int c = 0; c < N_CLUSTERS; c++) begin
-          len_sum_q[c] <= len_sum_q[c]
-              + CHAIN_LEN_W'(type_len_q[type_of(c, int'(len_step_q) - 1)]);
+          len_sum_q[c] <= len_sum_q[c] + CHAIN_LEN_W'(type_len_q[type_of(c, int'(len_step_q)-1)]);
         end
       end
       if (int'(len_step_q) == N_MEMS) begin
@@ -119,120 +135,142 @@ module tj_boot_slots
     end
   end
 
-  // RECORD DECODE
+  // RECORD PIPELINE
+  // Select the geometry of the record's memory, then place its field in the
+  // segment, then aim it at the buffer, then write it once the bits of the
+  // slot being shifted have cleared the field.
+  logic [N_CLUSTERS-1:0][SEG_POS_W-1:0] rem_q;  // shifts left in the current slot
+  logic [N_CLUSTERS-1:0][SEG_MAX-1:0] buffer_q;
+
+  logic sel_valid_q;
+  logic [CL_SEL_W-1:0] sel_cluster_q;
+  logic sel_col_q;
+  logic [1:0] sel_spare_q;
+  logic [ROW_W-1:0] sel_addr_q;
+  geometry_t sel_geometry_q;
+
+  logic dec_valid_q;
+  logic [CL_SEL_W-1:0] dec_cluster_q;
+  logic [SEG_POS_W-1:0] dec_pos_q;
+  logic [SEG_POS_W-1:0] dec_limit_q;  // most shifts left at which the field fits
+  logic [FIELD_W-1:0] dec_field_q;
+  logic [FIELD_W-1:0] dec_mask_q;
+
+  logic put_valid_q;
+  logic [CL_SEL_W-1:0] put_cluster_q;
+  logic [SEG_POS_W-1:0] put_at_q;  // buffer position of field bit 0
+  logic [SEG_POS_W-1:0] put_rem_q;  // shifts left after this cycle
+  logic [SEG_POS_W-1:0] put_limit_q;
+  logic [FIELD_W-1:0] put_field_q;
+  logic [FIELD_W-1:0] put_mask_q;
+
   logic present;
   logic [CL_SEL_W-1:0] rec_cluster;
-  type_entry_t rec_entry;
-  logic [ARITH_W-1:0] row_entry;
+  logic sel_load;
+  logic sel_move;
+  logic dec_move;
+  logic put_apply;
   logic [ARITH_W-1:0] position;
   logic [ARITH_W-1:0] width;
   logic [ARITH_W-1:0] top;
   logic spare_ok;
-  logic [FIELD_W-1:0] field;
+  logic place_ok;
   logic [FIELD_W-1:0] field_mask;
-  logic decode_ok;
+  logic [SEG_POS_W-1:0] dec_rem;
 
   assign present = int'(rec_i.cluster) < N_CLUSTERS && int'(rec_i.mem) < N_MEMS;
   assign rec_cluster = present ? CL_SEL_W'(rec_i.cluster) : '0;
-  assign rec_entry = type_table_i[fill_type_q[rec_cluster]];
-  assign row_entry = ARITH_W'(row_bits_of(rec_entry)) + 1'b1;
+
+  assign put_apply = put_valid_q && put_rem_q <= put_limit_q;
+  assign dec_move = dec_valid_q && (!put_valid_q || put_apply);
+  assign sel_move = sel_valid_q && (!dec_valid_q || dec_move);
+  assign rec_take_o = rec_valid_i && (rec_slot_i < fill_q || (rec_slot_i == fill_q && filling
+      && (!sel_valid_q || sel_move)));
+  assign sel_load = rec_take_o && rec_slot_i == fill_q && present;
 
   always_comb begin
-    if (rec_i.col) begin
-      position = ARITH_W'(rec_entry.spare_rows) * row_entry + ARITH_W'(rec_i.spare) * ARITH_W'(COL_ENTRY_W);
+    if (sel_col_q) begin
+      position = ARITH_W'(sel_geometry_q.col_base) + (sel_spare_q[0] ? ARITH_W'(COL_ENTRY_W) : '0);
       width = ARITH_W'(COL_ENTRY_W);
-      spare_ok = rec_i.spare < rec_entry.spare_cols;
+      spare_ok = sel_spare_q < sel_geometry_q.cols;
     end else begin
-      position = ARITH_W'(rec_i.spare) * row_entry;
-      width = row_entry;
-      spare_ok = 3'(rec_i.spare) < rec_entry.spare_rows;
+      position = (sel_spare_q[0] ? ARITH_W'(sel_geometry_q.row_entry) : '0)
+          + (sel_spare_q[1] ? ARITH_W'(sel_geometry_q.row_entry) << 1 : '0);
+      width = ARITH_W'(sel_geometry_q.row_entry);
+      spare_ok = 3'(sel_spare_q) < sel_geometry_q.rows;
     end
     top = position + width - 1'b1;
     field_mask = ~(FIELD_W'('1) << width);
-    field = {rec_i.addr, 1'b1} & field_mask;
   end
 
-  assign decode_ok = present && spare_ok && top <= ARITH_W'(SEG_MAX - 1);
+  assign place_ok = spare_ok && !(sel_col_q && sel_spare_q[1]) && top <= ARITH_W'(SEG_MAX - 1);
 
-  // APPLY PIPELINE
-  logic [N_CLUSTERS-1:0][SEG_POS_W-1:0] rem_q;  // shifts left in the current slot
-  logic [N_CLUSTERS-1:0][SEG_MAX-1:0] buffer_q;
-
-  logic s2_valid_q;
-  logic [CL_SEL_W-1:0] s2_cluster_q;
-  logic [SEG_POS_W-1:0] s2_pos_q;
-  logic [SEG_POS_W-1:0] s2_limit_q;  // highest shifts-left at which the field fits
-  logic [FIELD_W-1:0] s2_field_q;
-  logic [FIELD_W-1:0] s2_mask_q;
-
-  logic s3_valid_q;
-  logic [CL_SEL_W-1:0] s3_cluster_q;
-  logic [SEG_POS_W-1:0] s3_at_q;  // buffer position of the field bit 0
-  logic [SEG_POS_W-1:0] s3_rem_q;  // shifts left after this cycle
-  logic [SEG_POS_W-1:0] s3_limit_q;
-  logic [FIELD_W-1:0] s3_field_q;
-  logic [FIELD_W-1:0] s3_mask_q;
-
-  logic s3_apply;
-  logic s2_move;
-  logic s2_load;
-  logic [SEG_POS_W-1:0] s2_rem;
-
-  assign s3_apply = s3_valid_q && s3_rem_q <= s3_limit_q;
-  assign s2_move = s2_valid_q && (!s3_valid_q || s3_apply);
-  assign rec_take_o = rec_valid_i && (rec_slot_i < fill_q || (rec_slot_i == fill_q && filling
-      && (!s2_valid_q || s2_move)));
-  assign s2_load = rec_take_o && rec_slot_i == fill_q && decode_ok;
-
-  // The field lands where the rest of the slot being shifted will carry it.
+  // The field lands where the rest of the slot being shifted carries it.
   // rem_q of that cluster drops by two before the field is written.
-  assign s2_rem = less_one(less_one(rem_q[s2_cluster_q]));
+  assign dec_rem  = less_one(less_one(rem_q[dec_cluster_q]));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      s2_cluster_q <= '0;
-      s2_pos_q <= '0;
-      s2_limit_q <= '0;
-      s2_field_q <= '0;
-      s2_mask_q <= '0;
-      s3_valid_q <= 1'b0;
-      s3_cluster_q <= '0;
-      s3_at_q <= '0;
-      s3_rem_q <= '0;
-      s3_limit_q <= '0;
-      s3_field_q <= '0;
-      s3_mask_q <= '0;
+      sel_valid_q <= 1'b0;
+      sel_cluster_q <= '0;
+      sel_col_q <= 1'b0;
+      sel_spare_q <= '0;
+      sel_addr_q <= '0;
+      sel_geometry_q <= '0;
+      dec_valid_q <= 1'b0;
+      dec_cluster_q <= '0;
+      dec_pos_q <= '0;
+      dec_limit_q <= '0;
+      dec_field_q <= '0;
+      dec_mask_q <= '0;
+      put_valid_q <= 1'b0;
+      put_cluster_q <= '0;
+      put_at_q <= '0;
+      put_rem_q <= '0;
+      put_limit_q <= '0;
+      put_field_q <= '0;
+      put_mask_q <= '0;
     end else begin
-      if (s2_load) begin
-        s2_valid_q <= 1'b1;
-        s2_cluster_q <= rec_cluster;
-        s2_pos_q <= SEG_POS_W'(position);
-        s2_limit_q <= SEG_TOP - SEG_POS_W'(top);
-        s2_field_q <= field;
-        s2_mask_q <= field_mask;
-      end else if (s2_move) begin
-        s2_valid_q <= 1'b0;
+      if (sel_load) begin
+        sel_valid_q <= 1'b1;
+        sel_cluster_q <= rec_cluster;
+        sel_col_q <= rec_i.col;
+        sel_spare_q <= rec_i.spare;
+        sel_addr_q <= rec_i.addr;
+        sel_geometry_q <= geometry_q[fill_type_q[rec_cluster]];
+      end else if (sel_move) begin
+        sel_valid_q <= 1'b0;
       end
 
-      if (s2_move) begin
-        s3_valid_q <= 1'b1;
-        s3_cluster_q <= s2_cluster_q;
-        s3_at_q <= s2_pos_q + s2_rem;
-        s3_rem_q <= s2_rem;
-        s3_limit_q <= s2_limit_q;
-        s3_field_q <= s2_field_q;
-        s3_mask_q <= s2_mask_q;
-      end else if (s3_apply) begin
-        s3_valid_q <= 1'b0;
-      end else if (s3_valid_q && s3_rem_q != '0) begin
-        s3_rem_q <= s3_rem_q - 1'b1;
-        s3_at_q  <= s3_at_q - 1'b1;
+      if (sel_move && place_ok) begin
+        dec_valid_q <= 1'b1;
+        dec_cluster_q <= sel_cluster_q;
+        dec_pos_q <= SEG_POS_W'(position);
+        dec_limit_q <= SEG_TOP - SEG_POS_W'(top);
+        dec_field_q <= {sel_addr_q, 1'b1} & field_mask;
+        dec_mask_q <= field_mask;
+      end else if (dec_move) begin
+        dec_valid_q <= 1'b0;
+      end
+
+      if (dec_move) begin
+        put_valid_q <= 1'b1;
+        put_cluster_q <= dec_cluster_q;
+        put_at_q <= dec_pos_q + dec_rem;
+        put_rem_q <= dec_rem;
+        put_limit_q <= dec_limit_q;
+        put_field_q <= dec_field_q;
+        put_mask_q <= dec_mask_q;
+      end else if (put_apply) begin
+        put_valid_q <= 1'b0;
+      end else if (put_valid_q && put_rem_q != '0) begin
+        put_rem_q <= put_rem_q - 1'b1;
+        put_at_q  <= put_at_q - 1'b1;
       end
     end
   end
 
-  assign applied_o = s3_apply;
+  assign applied_o = put_apply;
 
   // SLOT SEQUENCE
   logic marker_started_q;
@@ -249,7 +287,7 @@ module tj_boot_slots
     end
   end
 
-  assign fill_complete = !s2_valid_q && !s3_valid_q
+  assign fill_complete = !sel_valid_q && !dec_valid_q && !put_valid_q
       && ((rec_valid_i && rec_slot_i > fill_q) || (!rec_valid_i && rec_done_i));
   assign slot_begin = go_i && filling && prior_done && fill_complete;
 
@@ -269,8 +307,8 @@ module tj_boot_slots
   logic [SEG_MAX-1:0] write_field;
   logic [SEG_MAX-1:0] write_mask;
 
-  assign write_field = SEG_MAX'(s3_field_q) << s3_at_q;
-  assign write_mask  = SEG_MAX'(s3_mask_q) << s3_at_q;
+  assign write_field = SEG_MAX'(put_field_q) << put_at_q;
+  assign write_mask  = SEG_MAX'(put_mask_q) << put_at_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -280,7 +318,7 @@ module tj_boot_slots
       for (int c = 0; c < N_CLUSTERS; c++) begin
         logic [SEG_MAX-1:0] next;
         next = rem_q[c] != '0 ? buffer_q[c] >> 1 : buffer_q[c];
-        if (s3_apply && s3_cluster_q == CL_SEL_W'(c)) begin
+        if (put_apply && put_cluster_q == CL_SEL_W'(c)) begin
           next = (next & ~write_mask) | write_field;
         end
         buffer_q[c] <= next;
@@ -303,7 +341,7 @@ module tj_boot_slots
     end else begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
         shift_q[c] <= open_i[c] && (marker_q != '0 || rem_q[c] != '0);
-        shift_data_q[c] <= marker_q != '0 ? marker_bit : buffer_q[c][0];
+        shift_data_q[c] <= open_i[c] && (marker_q != '0 ? marker_bit : rem_q[c] != '0 && buffer_q[c][0]);
       end
     end
   end

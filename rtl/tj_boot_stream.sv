@@ -5,26 +5,26 @@ module tj_boot_stream
 #(
     parameter int N_MEMS = 4
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 start_i,
-    input  logic [     PASSES-1:0]               pass_valid_i,
-    input  logic [     PASSES-1:0][BYTE_AW-1:0]  pass_start_i,
-    input  logic [     PASSES-1:0][COUNT_W-1:0]  pass_count_i,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         start_i,
+    input  logic         [      PASSES-1:0]              pass_valid_i,
+    input  logic         [      PASSES-1:0][BYTE_AW-1:0] pass_start_i,
+    input  logic         [      PASSES-1:0][COUNT_W-1:0] pass_count_i,
     // fuse reads
-    input  logic                                 read_en_i,
-    output logic                                 rd_req_o,
-    output logic [FUSE_WORD_AW-1:0]              rd_addr_o,
-    input  logic                                 rd_busy_i,
-    input  logic                                 rd_ack_i,
-    input  logic [ FUSE_WORD_W-1:0]              rd_data_i,
-    output logic                                 rd_idle_o,
+    input  logic                                         read_en_i,
+    output logic                                         rd_req_o,
+    output logic         [FUSE_WORD_AW-1:0]              rd_addr_o,
+    input  logic                                         rd_busy_i,
+    input  logic                                         rd_ack_i,
+    input  logic         [ FUSE_WORD_W-1:0]              rd_data_i,
+    output logic                                         rd_idle_o,
     // merged records
-    output logic                                 rec_valid_o,
-    output fuse_record_t                         rec_o,
-    output logic [     SLOT_W-1:0]               rec_slot_o,
-    output logic                                 rec_done_o,  // no record now or later
-    input  logic                                 rec_take_i
+    output logic                                         rec_valid_o,
+    output fuse_record_t                                 rec_o,
+    output logic         [      SLOT_W-1:0]              rec_slot_o,
+    output logic                                         rec_done_o,    // no record now or later
+    input  logic                                         rec_take_i
 );
 
   localparam int KEY_W = SLOT_W + CLUSTER_W;
@@ -157,7 +157,7 @@ module tj_boot_stream
         left_q[k] <= pass_valid_i[k] ? record_bytes_of(pass_count_i[k]) : '0;
       end
       window_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (rd_req_o) begin
         pending_q <= 1'b1;
@@ -170,21 +170,19 @@ module tj_boot_stream
         pending_q <= 1'b0;
       end
 
+      // The arriving bytes go in above the bytes held before any pop, so the
+      // merge choice does not feed the placement.
       for (int k = 0; k < PASSES; k++) begin
-        logic [WINDOW_CNT_W-1:0] kept;
-        logic [WINDOW_W-1:0] shifted;
-        kept = count_q[k];
-        shifted = window_q[k];
-        if (pop && pick == 2'(k)) begin
-          kept = kept - WINDOW_CNT_W'(RECORD_BYTES);
-          shifted = shifted >> RECORD_W;
+        logic arrives;
+        logic [WINDOW_W-1:0] merged;
+        arrives = rd_ack_i && pending_q && pend_stream_q == 2'(k);
+        merged  = window_q[k];
+        if (arrives) begin
+          merged = merged | (WINDOW_W'(arrived & arrived_mask) << (8 * count_q[k]));
         end
-        if (rd_ack_i && pending_q && pend_stream_q == 2'(k)) begin
-          shifted = shifted | (WINDOW_W'(arrived & arrived_mask) << (8 * kept));
-          kept = kept + WINDOW_CNT_W'(pend_bytes_q);
-        end
-        window_q[k] <= shifted;
-        count_q[k]  <= kept;
+        window_q[k] <= pop && pick == 2'(k) ? merged >> RECORD_W : merged;
+        count_q[k] <= count_q[k] + (arrives ? WINDOW_CNT_W'(pend_bytes_q) : '0)
+            - (pop && pick == 2'(k) ? WINDOW_CNT_W'(RECORD_BYTES) : '0);
       end
     end
   end

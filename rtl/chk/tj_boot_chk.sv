@@ -4,23 +4,23 @@ module tj_boot_chk
 #(
     parameter int N_CLUSTERS = 2
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  fuse_req,
-    input logic                  fuse_busy,
-    input logic                  fuse_ack,
-    input logic                  busy_o,
-    input logic                  done_o,
-    input link_chain_e           command,
-    input logic [N_CLUSTERS-1:0] link_ready,
-    input logic [N_CLUSTERS-1:0] cmd_req,
-    input logic [N_CLUSTERS-1:0] cmd_busy,
-    input logic [N_CLUSTERS-1:0] cmd_ack,
-    input logic [N_CLUSTERS-1:0] cmd_refused,
-    input logic [N_CLUSTERS-1:0] cmd_marker_ok,
-    input logic [N_CLUSTERS-1:0] release_req,
-    input logic [N_CLUSTERS-1:0] shift,
-    input logic [N_CLUSTERS-1:0] shift_data
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         fuse_req,
+    input logic                         fuse_busy,
+    input logic                         fuse_ack,
+    input logic                         busy_o,
+    input logic                         done_o,
+    input link_chain_e                  command,
+    input logic        [N_CLUSTERS-1:0] link_ready,
+    input logic        [N_CLUSTERS-1:0] cmd_req,
+    input logic        [N_CLUSTERS-1:0] cmd_busy,
+    input logic        [N_CLUSTERS-1:0] cmd_ack,
+    input logic        [N_CLUSTERS-1:0] cmd_refused,
+    input logic        [N_CLUSTERS-1:0] cmd_marker_ok,
+    input logic        [N_CLUSTERS-1:0] release_req,
+    input logic        [N_CLUSTERS-1:0] shift,
+    input logic        [N_CLUSTERS-1:0] shift_data
 );
 
   // PORT VIEW
@@ -47,7 +47,7 @@ module tj_boot_chk
       end
       for (int c = 0; c < N_CLUSTERS; c++) begin
         if (cmd_req[c]) begin
-          asked_q[c] <= 1'b1;
+          asked_q[c]  <= 1'b1;
           asked_cmd_q <= command;
           if (command == LCH_UPDATE) begin
             open_q[c] <= 1'b0;

@@ -7,43 +7,44 @@ module tj_boot_slots_chk
     parameter int N_MEMS = 4,
     parameter int FIELD_W = ROW_ENTRY_MAX
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 s2_valid_q,
-    input logic                                 s3_valid_q,
-    input logic                                 s3_apply,
-    input logic [SEG_POS_W-1:0]                 s3_at_q,
-    input logic [SEG_POS_W-1:0]                 s3_rem_q,
-    input logic [FIELD_W-1:0]                   s3_mask_q,
-    input logic                                 slot_begin,
-    input logic [SLOT_W-1:0]                    fill_q,
-    input logic                                 go_i,
-    input logic [N_CLUSTERS-1:0][SEG_POS_W-1:0] rem_q,
-    input logic [$clog2(MARKER_W+1)-1:0]        marker_q,
-    input logic [N_CLUSTERS-1:0]                shift_o
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         sel_valid_q,
+    input logic                                         dec_valid_q,
+    input logic                                         put_valid_q,
+    input logic                                         put_apply,
+    input logic [         SEG_POS_W-1:0]                put_at_q,
+    input logic [         SEG_POS_W-1:0]                put_rem_q,
+    input logic [           FIELD_W-1:0]                put_mask_q,
+    input logic                                         slot_begin,
+    input logic [            SLOT_W-1:0]                fill_q,
+    input logic                                         go_i,
+    input logic [        N_CLUSTERS-1:0][SEG_POS_W-1:0] rem_q,
+    input logic [$clog2(MARKER_W+1)-1:0]                marker_q,
+    input logic [        N_CLUSTERS-1:0]                shift_o
 );
 
   localparam int WIDE_W = SEG_MAX + (1 << SEG_POS_W);
 
   logic [WIDE_W-1:0] wide_mask;
 
-  assign wide_mask = WIDE_W'(s3_mask_q) << s3_at_q;
+  assign wide_mask = WIDE_W'(put_mask_q) << put_at_q;
 
   // STAGING
   // A field is written inside its slot buffer and above the bits of the slot
   // still being shifted out.
   a_write_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_apply |-> wide_mask < (WIDE_W'(1) << SEG_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) put_apply |-> wide_mask < (WIDE_W'(1) << SEG_MAX));
 
   a_write_above :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_apply |-> s3_at_q >= s3_rem_q);
+  assert property (@(posedge clk) disable iff (!rst_n) put_apply |-> put_at_q >= put_rem_q);
 
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fill_q) <= N_MEMS);
 
   // SEQUENCE
   a_begin_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_begin |-> !s2_valid_q && !s3_valid_q && go_i);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_begin |-> !sel_valid_q && !dec_valid_q && !put_valid_q && go_i);
 
   a_marker_alone :
   assert property (@(posedge clk) disable iff (!rst_n) marker_q != '0 |-> rem_q == '0);
@@ -62,18 +63,19 @@ bind tj_boot_slots tj_boot_slots_chk #(
     .N_MEMS    (N_MEMS),
     .FIELD_W   (FIELD_W)
 ) u_boot_slots_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .s2_valid_q(s2_valid_q),
-    .s3_valid_q(s3_valid_q),
-    .s3_apply  (s3_apply),
-    .s3_at_q   (s3_at_q),
-    .s3_rem_q  (s3_rem_q),
-    .s3_mask_q (s3_mask_q),
-    .slot_begin(slot_begin),
-    .fill_q    (fill_q),
-    .go_i      (go_i),
-    .rem_q     (rem_q),
-    .marker_q  (marker_q),
-    .shift_o   (shift_o)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sel_valid_q(sel_valid_q),
+    .dec_valid_q(dec_valid_q),
+    .put_valid_q(put_valid_q),
+    .put_apply  (put_apply),
+    .put_at_q   (put_at_q),
+    .put_rem_q  (put_rem_q),
+    .put_mask_q (put_mask_q),
+    .slot_begin (slot_begin),
+    .fill_q     (fill_q),
+    .go_i       (go_i),
+    .rem_q      (rem_q),
+    .marker_q   (marker_q),
+    .shift_o    (shift_o)
 );

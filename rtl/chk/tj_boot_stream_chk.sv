@@ -3,17 +3,17 @@ module tj_boot_stream_chk
   import tj_pkg::*;
   import tj_boot_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic [PASSES-1:0][WINDOW_CNT_W-1:0]       count_q,
-    input logic [PASSES-1:0]                         head,
-    input logic [PASSES-1:0]                         live,
-    input logic                                      pop,
-    input logic [1:0]                                pick,
-    input logic                                      rec_valid_o,
-    input logic                                      rec_take_i,
-    input logic                                      pending_q,
-    input logic                                      rd_req_o
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [PASSES-1:0][WINDOW_CNT_W-1:0] count_q,
+    input logic [PASSES-1:0]                   head,
+    input logic [PASSES-1:0]                   live,
+    input logic                                pop,
+    input logic [       1:0]                   pick,
+    input logic                                rec_valid_o,
+    input logic                                rec_take_i,
+    input logic                                pending_q,
+    input logic                                rd_req_o
 );
 
   // STAGING

@@ -257,16 +257,30 @@ module tb_boot_bench
     end
   end
 
-  // ERROR CODES AND BUSY
+  // ERROR CODES AND TIMELINE
   int crc_errors;
   int chain_errors;
   int other_errors;
+  int since_reset;
+  int first_shift;
+  int last_shift;
 
   always @(posedge clk) begin
     if (rst_n && err_valid) begin
       if (err_code == ERR_FUSE_CRC) crc_errors++;
       else if (err_code == ERR_CHAIN) chain_errors++;
       else other_errors++;
+    end
+    if (!rst_n) begin
+      since_reset <= 0;
+      first_shift <= -1;
+      last_shift <= -1;
+    end else begin
+      since_reset <= since_reset + 1;
+      if (shift != '0) begin
+        if (first_shift < 0) first_shift <= since_reset;
+        last_shift <= since_reset;
+      end
     end
   end
 
@@ -659,6 +673,8 @@ module tb_boot_bench
                  LABEL, N_CLUSTERS * N_MEMS, records_total, plans.size(), image.next_free, boot_cycles);
         $display("%s budget: %0d fuse reads, %0d shift cycles on every chain", LABEL, fuse_count,
                  layout.shift_cycles());
+        $display("%s budget: first shift in cycle %0d, last in cycle %0d (%0d cycles spent in shifting)", LABEL,
+                 first_shift, last_shift, last_shift - first_shift + 1);
       end
     end
 
