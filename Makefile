@@ -17,23 +17,43 @@ SLANGP_min    := -G HAS_TAP=0 -G HAS_FUSE=0 -G HAS_DIAG=0
 SLANGP_full   := -G HAS_TAP=1 -G HAS_FUSE=1 -G HAS_DIAG=1
 RTL_F_min     := rtl/tj_min.f
 RTL_F_full    := rtl/tj_full.f
+CHK_F_min     := -f rtl/tj_chk.f
+CHK_F_full    := -f rtl/tj_chk.f -f rtl/tj_chk_full.f
 
 # collar geometries linted on their own: ADDR_BITS WIDTH LATENCY SPARE_ROWS SPARE_COLS
 COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1
+# cluster sizes (N_MEMS) and link pipe stage counts linted on their own
+CLUSTER_SIZES := 1 32
+PIPE_STAGES   := 0 1 4
 
-.PHONY: all lint elab test mutants ci clean synth-bira accept full-count $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) lint-collar elab-collar
+.PHONY: all lint elab test mutants ci clean model synth-bira accept full-count $(addprefix lint-,$(BUILDS)) \
+  $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
 
-lint: lint-min lint-collar
-elab: elab-min elab-collar
+lint: lint-min lint-full lint-cluster lint-collar lint-pipe
+elab: elab-min elab-full elab-cluster elab-collar
 
 # LINT
 # Waiver: unique case statements keep a default arm so an illegal encoding still gets defined outputs.
 SLANG_WARN := -Wextra -Wno-case-redundant-default -Werror
 $(addprefix lint-,$(BUILDS)): lint-%:
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt --top-module tj_top $(PARAMS_$*) -f $(RTL_F_$*) -f rtl/tj_chk.f
-	$(SLANG) --top tj_top $(SLANGP_$*) -f $(RTL_F_$*) -f rtl/tj_chk.f $(SLANG_WARN)
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt --top-module tj_top $(PARAMS_$*) -f $(RTL_F_$*) $(CHK_F_$*)
+	$(SLANG) --top tj_top $(SLANGP_$*) -f $(RTL_F_$*) $(CHK_F_$*) $(SLANG_WARN)
+
+lint-cluster:
+	@set -e; for size in $(CLUSTER_SIZES); do \
+	  echo "cluster N_MEMS=$$size"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt --top-module tj_cluster -GN_MEMS=$$size -f rtl/tj_min.f -f rtl/tj_chk.f; \
+	  $(SLANG) --top tj_cluster -G N_MEMS=$$size -f rtl/tj_min.f -f rtl/tj_chk.f $(SLANG_WARN); \
+	done
+
+lint-pipe:
+	@set -e; for stages in $(PIPE_STAGES); do \
+	  echo "link pipe STAGES=$$stages"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt --top-module tj_link_pipe -GSTAGES=$$stages rtl/tj_link_pipe.sv; \
+	  $(SLANG) --top tj_link_pipe -G STAGES=$$stages rtl/tj_link_pipe.sv $(SLANG_WARN); \
+	done
 
 lint-collar:
 	@set -e; for geom in $(COLLAR_GEOMS); do \
@@ -52,6 +72,11 @@ elab_checks = hierarchy -check -top $(1); proc; flatten; opt_clean; check -asser
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top tj_top $(SLANGP_$*) -f $(RTL_F_$*); $(call elab_checks,tj_top)"
+
+elab-cluster:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/cluster.log -p "read_slang --top tj_cluster -G N_MEMS=32 -f rtl/tj_min.f; \
+	  $(call elab_checks,tj_cluster)"
 
 elab-collar:
 	@mkdir -p $(BUILD)/elab
@@ -72,6 +97,19 @@ clean:
 # MUTANTS
 mutants:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --mutants
+
+# PROTOCOL MODELS (outside CI)
+# Murphi models of the hub-cluster link, checked with rumur on two threads
+MODELS := $(wildcard dv/model/link/*.m)
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for source in $(MODELS); do \
+	  name=$$(basename $$source .m); \
+	  echo "model $$name"; \
+	  rumur --threads 2 --output $(BUILD)/model/$$name.c $$source; \
+	  $(CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  /usr/bin/time -f "model $$name: %e s, %M kB" $(BUILD)/model/$$name; \
+	done
 
 # SYNTHESIS (outside CI)
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner

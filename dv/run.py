@@ -6,6 +6,7 @@ import concurrent.futures
 import importlib.util
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -15,9 +16,13 @@ ROOT = Path(__file__).resolve().parent.parent
 CASES = ROOT / "dv" / "tests" / "cases"
 KNOWN = CASES / "known_failures.list"
 
+# Modules stay separate classes (-fno-inline), so a mutant rebuild recompiles only the module
+# it touches and ccache serves the rest. -O1 compiles in about half the time of Verilator's
+# default -Os and simulates as fast.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2", "-fno-inline",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
 TEST_TIMEOUT = 900
 BUILD_TIMEOUT = 1800
@@ -32,11 +37,11 @@ def read_list(path):
     return entries
 
 
-def run(cmd, log, timeout, cwd=ROOT):
+def run(cmd, log, timeout, cwd=ROOT, env=None):
     start = time.time()
     with open(log, "w") as out:
         try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout, env=env)
             code = proc.returncode
         except subprocess.TimeoutExpired:
             out.write(f"\nTIMEOUT after {timeout} s\n")
@@ -67,7 +72,10 @@ def compile_bench(build, name, files, top, extra, threads):
     # configuration arguments come first: they name the RTL file list that the testbench packages need
     cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(threads), "--build-jobs", str(threads),
            "-Mdir", str(mdir), "-o", "sim", "--top-module", top, *extra, "-f", str(files.relative_to(ROOT))]
-    code, secs = run(cmd, mdir / "compile.log", BUILD_TIMEOUT)
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+    code, secs = run(cmd, mdir / "compile.log", BUILD_TIMEOUT, env=env)
     return name, code == 0 and (mdir / "sim").exists(), secs
 
 
@@ -113,9 +121,9 @@ def main():
     # LINT AND ELABORATION
     checks = []
     if args.lint:
-        checks += ["lint-min", "lint-full", "lint-collar"]
+        checks += ["lint-min", "lint-full", "lint-cluster", "lint-collar", "lint-pipe"]
     if args.elab:
-        checks += ["elab-min", "elab-full", "elab-collar"]
+        checks += ["elab-min", "elab-full", "elab-cluster", "elab-collar"]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for target, ok, secs, log in pool.map(lambda t: make_check(t, build), checks):
             results.append((target, ok, secs, log))
@@ -126,8 +134,8 @@ def main():
         if args.only:
             bench, test = args.only.split("/", 1)
             selected = [(*b[:4], [t for t in b[4] if t[0] == test]) for b in selected if b[0] == bench]
-        # two builds per core pair keeps every core busy through the long C++ compiles
-        threads = max(1, args.jobs // 2)
+        # two threads per build, one build per pair of jobs
+        threads = min(2, args.jobs)
         built = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
             jobs = [pool.submit(compile_bench, build, name, files, top, extra, threads)

@@ -31,15 +31,21 @@ def apply(row, work):
 
 
 def run_row(row, build, jobs):
+    """Killed only by a failing test: a build error or a wall-clock time-out is no kill."""
     work = build / row["id"]
     if not apply(row, work):
         return row, "line gone"
     proc = subprocess.run([sys.executable, "dv/run.py", "--build", "build", "--jobs", str(jobs), "--tests",
                            "--only", row["test"]], cwd=work, capture_output=True, text=True)
     (work / "run.log").write_text(proc.stdout + proc.stderr)
-    bench = row["test"].split("/", 1)[0]
+    bench, test = row["test"].split("/", 1)
     if "compile " + bench + ": FAILED" in proc.stdout:
         return row, "does not build"
+    log = work / "build" / bench / f"{test}.log"
+    if not log.exists():
+        return row, "not run"
+    if "TIMEOUT after" in log.read_text(errors="replace"):
+        return row, "timed out"
     killed = any(line.startswith("FAIL") for line in proc.stdout.splitlines())
     return row, "killed" if killed else "survived"
 
