@@ -11,3 +11,10 @@ rtl/tj_boot_check.sv
 rtl/tj_boot_stream.sv
 rtl/tj_boot_slots.sv
 rtl/tj_boot.sv
+rtl/tj_fuse_pkg.sv
+rtl/tj_fuse_port.sv
+rtl/tj_fuse_chain.sv
+rtl/tj_fuse_write.sv
+rtl/tj_fuse_seq.sv
+rtl/tj_fuse_regs.sv
+rtl/tj_fuse.sv
