@@ -2477,40 +2477,154 @@ row or column, spare index), the later pass wins.
 Program pass
 ~~~~~~~~~~~~
 
-A write of FUSE_CTRL.PROGRAM starts a pass. It is refused (PSLVERR,
-ERR_BUSY) while a run, boot or fuse operation is busy, and with ERR_LINK
-while any present cluster's link is not ready. The pass runs as follows:
+A write of FUSE_CTRL with bit 0 set starts a pass. The pass reads the new
+spares out of every chain twice, once to count them and once to program
+them, and it never updates a chain, so the soft repair in the active
+registers is never changed by programming. The fuse busy flag and
+FUSE_STATUS.busy rise in the cycle the PROGRAM write is answered and stay
+high until the pass ends. While they are high the controller owns every
+chain port and the fuse pins, and loader reads wait.
 
-1. Walk the headers to find the next free bit and the pass count. Four valid
-   or invalid passes already present is ERR_FUSE_FULL.
-2. LCH_OPEN_NEW in every cluster (MG_CAPTURE_NEW in every collar), then
-   shift every chain behind the marker in lockstep slot order and count the
-   records.
-3. Refuse the pass before any bit is blown if a cluster's marker is not found
-   at its computed length (ERR_CHAIN), or if 32 + 24n + 16 bits do not fit in
-   what remains (ERR_FUSE_FULL). With n = 0 the pass ends without error and
-   nothing is programmed.
-4. Program the header first. No record is blown unless the header reads back
-   with the intended majority count (otherwise ERR_FUSE_BIT and the pass
-   stops).
-5. Open and shift the chains again and program the records and the CRC. The
-   marker is checked again before the CRC. If it fails there, the complement
-   of the CRC is programmed so the pass cannot be valid, and ERR_CHAIN is
-   recorded.
-6. A refused bit is reported with its address (FUSE_ERR_ADDR) as
-   ERR_FUSE_BIT, and programming continues with the CRC of the intended
-   data. The pass stays invalid because CRC-16 detects any single-bit error,
-   and the triple count keeps later passes reachable.
-7. Before success the whole pass is read back and compared bit for bit,
-   zeros included. A mismatch records ERR_FUSE_BIT and the pass is not
-   committed.
-8. On success LCH_COMMIT goes to every cluster, so every collar sets the
-   committed flags of its enabled spares.
+The PROGRAM write itself is refused in the cases below, checked in this
+order. A refused write gets PSLVERR, records its code, starts nothing and
+leaves FUSE_STATUS as it was.
 
-Chains are closed without update after each shift pass, so the soft repair
-in the active registers is never changed by programming. The pulse timer and
-the whole sequence run on clk, so a TAP reset during a pulse does not
-shorten it.
+======================================================== ==============
+Case                                                     Code
+======================================================== ==============
+A run, a boot or a pass is busy                          ERR_BUSY
+A present cluster's link is not ready                    ERR_LINK
+FUSE_PULSE is zero                                       ERR_CONFIG
+======================================================== ==============
+
+A pass runs as follows:
+
+1. The walk reads the headers from bit 0 by the rule of `Walk and
+   records`_. Four passes found, valid or not, ends the pass with
+   ERR_FUSE_FULL before any chain is opened.
+2. The count read-out opens every chain with LCH_OPEN_NEW, shifts it out
+   behind the marker and counts the records n.
+3. The pass is refused before any bit is blown if a link went down or a
+   chain command was refused during the read-out (ERR_LINK), if a cluster's
+   marker is not found exactly after its chain length (ERR_CHAIN), or if
+   32 + 24n + 16 bits do not fit between the next free bit and bit 4,095
+   (ERR_FUSE_FULL). With n = 0 and no such fault the pass ends without
+   error and nothing is programmed, even when the array is full.
+4. The header is programmed and read back. No record bit is blown unless
+   the majority count read back equals n. Otherwise ERR_FUSE_BIT is
+   recorded and the pass stops.
+5. The second read-out opens and shifts the chains again and supplies the
+   records in order. They are programmed as they come. After the last
+   record the marker check of this read-out decides the CRC. With every
+   marker found, every link up and exactly n records delivered, the CRC of
+   the header and records is programmed. Otherwise its complement is
+   programmed so the pass can never be valid, and ERR_CHAIN is recorded
+   (ERR_LINK for a lost link). Records beyond n are dropped, and missing
+   records are written as zero records.
+6. Every bit of the pass is read back and compared as programming goes
+   (see `Programming order`_). A bad bit records ERR_FUSE_BIT, and
+   programming continues with the CRC of the intended data, so the pass
+   stays invalid while the triple count keeps later passes reachable.
+7. With no bad bit and no fault, LCH_COMMIT goes to every cluster, so every
+   collar sets the committed flags of its enabled spares. A refused
+   LCH_COMMIT records ERR_LINK.
+
+The pulse timer and the whole sequence run on clk, so a TAP reset during a
+pulse does not shorten it.
+
+Read-out
+^^^^^^^^
+
+Both read-outs shift the chains the same way, in lockstep by slot. Each
+cluster gets LCH_OPEN_NEW with its chain length from the type table and
+TYPE_MAP, and the shifts start when every cluster has answered. In slot s
+every cluster shifts the segment length of its collar N_MEMS-1-s, and a
+cluster with a shorter segment idles. The first 16 shifts of every chain
+carry the marker 0xC3A5, LSB first, and every later shift carries a zero.
+Once every bit of the slot is back from every cluster, whatever the link
+latency, the slot's records are decoded cluster by cluster. The next slot
+starts after that, and in the second read-out only after its records are
+programmed. After the last slot 16 more shifts bring every marker out, and
+the controller checks the last 16 bits of each chain itself, because no
+LCH_UPDATE is sent. LCH_CLOSE then goes to every cluster.
+
+We stage one slot of every cluster and nothing more: a 66-bit buffer per
+cluster, 2,112 bits at 32 clusters, and two 66-bit copies in the record
+decode pipeline.
+
+A record is decoded for every spare whose enable bit is set. A memory
+without spares has a pad bit and no record. A row record carries the rb
+address bits of the segment with the bits above them zero, and a column
+record carries its 8 bit-index bits in [20:13] with [23:21] zero.
+
+A chain bit that arrives when the slot expects none, or no expected bit for
+1,024 cycles, counts as a misplaced marker. A link that goes down during a
+read-out ends it at once, and the chains are closed.
+
+Programming order
+^^^^^^^^^^^^^^^^^
+
+The pass is programmed in ascending bit address: the header, the records
+and the CRC. Every 1 bit of the intended pass gets exactly one pulse of
+FUSE_PULSE cycles, whatever the array already holds there, and a 0 bit is
+never pulsed. After each pulse the word holding the bit is read, and the
+bit counts as refused when it reads 0. The read strobe comes at least one
+cycle after fuse_pgm falls, and the next pulse starts only after the read
+data is back.
+
+When the last bit of the pass in a 32-bit fuse word has been programmed,
+that word is read and compared with the intended bits of the pass in it,
+zeros included. Bits of other passes in a shared word are not compared.
+The header read-back of step 4 reads the one or two words that hold the
+header after its last bit.
+
+Bad bits are reported as follows:
+
+- A refused bit is reported by its own read. ERR_FUSE_BIT is recorded
+  before the next pulse starts.
+- Any other mismatch, such as a 0 of the pass that reads 1, is reported at
+  the compare of its word.
+- FUSE_ERR_COUNT counts every bad bit of the pass once, saturating at
+  65,535.
+- FUSE_ERR_ADDR holds the first bad bit found. Words are checked in
+  ascending order, and within one word the refused bits come first in
+  ascending order, then the mismatches of the compare.
+- When the header read-back fails, the header bits of the open word are
+  compared before the pass stops.
+
+ERR_FUSE_BIT can be recorded several times in one pass. ERROR keeps the
+first code.
+
+Results
+^^^^^^^
+
+FUSE_STATUS.done is set when a pass ends, whatever the outcome, and with
+the other result bits it holds until the next accepted PROGRAM.
+
+=================================== ====== ======== ============= ======= ========
+Outcome                             error  refused  Code          Blown   Commit
+=================================== ====== ======== ============= ======= ========
+Programmed and read back            0      0        none          pass    yes
+No new spare (n = 0)                0      0        none          none    no
+Four passes present                 1      1        ERR_FUSE_FULL none    no
+Link down or command refused        1      1        ERR_LINK      none    no
+Marker misplaced                    1      1        ERR_CHAIN     none    no
+No room for the pass                1      1        ERR_FUSE_FULL none    no
+Header read back wrong              1      0        ERR_FUSE_BIT  header  no
+Refused or misread bit              1      0        ERR_FUSE_BIT  pass    no
+Marker or count changed (step 5)    1      0        ERR_CHAIN     pass    no
+Link down in step 5                 1      0        ERR_LINK      pass    no
+LCH_COMMIT refused                  1      0        ERR_LINK      pass    partly
+=================================== ====== ======== ============= ======= ========
+
+A clk reset stops a pass at once and ends a pulse in progress. What was
+programmed stays in the array. The walk steps over a cut-off pass by its
+header count, and the pass is invalid unless the CRC over what was written
+happens to equal the CRC bits already there.
+
+A loader read strobes fuse_rd in the cycle after its request and is
+answered in the fifth cycle after the strobe, in the cycle its busy flag
+drops, so the loader can issue one read every six cycles.
 
 Boot
 ~~~~
@@ -2632,7 +2746,9 @@ Registers
 ~~~~~~~~~
 
 All fuse and boot registers read zero, and writes get PSLVERR and
-ERR_NOT_BUILT, in a build without fuses.
+ERR_NOT_BUILT, in a build without fuses. In a build with fuses the
+controller answers every access one cycle after it is handed over, so a
+fuse or boot register access has 4 wait states.
 
 .. list-table::
    :header-rows: 1
@@ -2647,32 +2763,32 @@ ERR_NOT_BUILT, in a build without fuses.
      - FUSE_CTRL
      - W1
      - 0
-     - [0] PROGRAM: start a program pass
+     - [0] PROGRAM: start a program pass. Reads zero.
    * - 0x0404
      - FUSE_STATUS
      - RO
      - 0
      - [0] busy, [1] the last pass finished, [2] the last pass ended with an
        error, [3] the last pass was refused before any bit was blown,
-       [6:4] passes found by the last walk, [15:8] records of the last pass,
-       [27:16] next free bit
+       [6:4] passes found by the last walk, [15:8] records counted by the
+       last pass (255 when more), [28:16] next free bit found by the last
+       walk (0 to 4,096)
    * - 0x0408
      - FUSE_PULSE
      - RW, locked
      - 100
-     - [15:0] program pulse width in cycles. A pass with width 0 is refused
-       with ERR_CONFIG.
+     - [15:0] program pulse width in cycles
    * - 0x040C
      - FUSE_ERR_ADDR
      - RO
      - 0
-     - [11:0] bit address of the first refused or misread bit of the last
-       pass, [31] valid
+     - [11:0] bit address of the first bad bit of the last pass (see
+       `Programming order`_), [31] valid
    * - 0x0410
      - FUSE_ERR_COUNT
      - RO
      - 0
-     - [15:0] refused or misread bits of the last pass
+     - [15:0] bad bits of the last pass
    * - 0x0414
      - BOOT_STATUS
      - RO
@@ -2685,8 +2801,23 @@ ERR_NOT_BUILT, in a build without fuses.
      - 0
      - Bit c: cluster c's marker was not found at boot
 
-Locks: FUSE_PULSE, the type table, the program, the sections and the budget
-are locked from the start of a program pass or boot until it ends.
+FUSE_STATUS bits [28:1], FUSE_ERR_ADDR and FUSE_ERR_COUNT are cleared when
+a PROGRAM write is accepted. The walk, count and error fields then fill in
+as the pass goes.
+
+An access in the window gets PSLVERR without an error code when its
+address is not in the table above, when it writes a read-only register, or
+when it writes FUSE_PULSE while a run, a boot or a pass is busy. A FUSE_CTRL
+write with bit 0 clear has no effect and no error. The refusals of a
+PROGRAM write are listed in `Program pass`_.
+
+The controller receives whole words without byte strobes, so a FUSE_PULSE
+write with PSTRB[1:0] not both set writes zero into the bytes whose strobe
+is low.
+
+Locks: the type table, the program, the sections and the budget are locked
+from the start of a program pass or boot until it ends, and FUSE_PULSE is
+locked while a run, a boot or a pass is busy.
 
 
 Diagnosis log
