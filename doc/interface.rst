@@ -2016,6 +2016,19 @@ as follows.
   of every UP_DONE, every memory marked SKIPPED or ABORTED by the scheduler,
   and the lanes of a group lost with its link, which count as ABORTED.
 
+Besides the cases of `Faults`_, the hub port treats these as faults of a
+ready link. Each sets the fault bit and records ERR_LINK.
+
+- A cycle without a beat inside an upstream message cuts the message off,
+  like a new first beat.
+- An UP_RESULT for another memory than the one asked for, or an UP_CHAIN
+  for another command than the one sent, is dropped, and the outstanding
+  request is answered as refused so that no access waits for ever.
+
+DN_CLEAR, DN_MARK, DN_ABORT and DN_RELEASE for a cluster whose link is not
+ready are dropped, because that cluster's state was reset or is about to be
+synchronized.
+
 PSLVERR
 ~~~~~~~
 
