@@ -212,6 +212,21 @@ class tj_fuse_model;
     return count;
   endfunction
 
+  // Records of valid passes that name a present memory and a spare its type has. Boot applies
+  // these and drops the others.
+  function bit applies(tj_fuse_record_t r);
+    type_entry_t e;
+    if (r.cluster >= clusters || r.mem >= mems) return 0;
+    e = entry_of(r.cluster, r.mem);
+    return r.col ? r.spare < int'(e.spare_cols) : r.spare < int'(e.spare_rows);
+  endfunction
+
+  function int applied_records();
+    int count = 0;
+    foreach (passes[p]) if (passes[p].valid) foreach (passes[p].records[k]) if (applies(passes[p].records[k])) count++;
+    return count;
+  endfunction
+
   // MERGE
   // Repair state of every memory after a boot: the valid passes in address order, a later
   // record winning for the same spare, and every loaded spare committed. Records naming a
@@ -225,7 +240,7 @@ class tj_fuse_model;
         tj_fuse_record_t r = passes[p].records[k];
         int num = r.cluster * MAX_MEMS + r.mem;
         repair_state_t st;
-        if (r.cluster >= clusters || r.mem >= mems) continue;
+        if (!applies(r)) continue;
         st = states[num];
         if (r.col) begin
           st.col_en[r.spare] = 1'b1;

@@ -105,9 +105,9 @@ class tb_fuse_test extends tb_test;
     error_e first = bad != 0 ? ERR_FUSE_CRC : chain_errors != 0 ? ERR_CHAIN : ERR_NONE;
     env.apb.read(REG_BOOT_STATUS, word);
     env.check(word[2] == (bad != 0) && word[3] == (chain_errors != 0) && int'(word[6:4]) == store.passes.size() &&
-              int'(word[10:8]) == bad && int'(word[31:16]) == store.valid_records(),
+              int'(word[10:8]) == bad && int'(word[31:16]) == store.applied_records(),
               $sformatf("BOOT_STATUS 0x%08h, expected %0d passes, %0d bad, %0d records applied, chain error %0d", word,
-                        store.passes.size(), bad, store.valid_records(), chain_errors != 0));
+                        store.passes.size(), bad, store.applied_records(), chain_errors != 0));
     env.apb.read(REG_BOOT_CHAIN_ERR, word);
     env.check(word == chain_errors, $sformatf("BOOT_CHAIN_ERR 0x%08h, expected 0x%08h", word, chain_errors));
     check_error(first, "after boot");
@@ -500,7 +500,6 @@ class test_fuse_accumulate extends tb_fuse_test;
     int first_end;
     longint unsigned from;
     tj_fault_map map;
-    type_entry_t e;
 
     require_fuse(ok);
     if (!ok) return;
@@ -513,8 +512,7 @@ class test_fuse_accumulate extends tb_fuse_test;
     pick_memories(list);
     process::self().srandom(env.seed);
 
-    // wafer sort: a row and two cells
-    e = env.entry_of(row_mem);
+    // wafer sort: a word that needs a row, and two cells on one bit
     map = env.fault_map(row_mem);
     for (int b = 0; b < 5; b++) void'(map.add_cell(STUCK1, 9, 1, b));
     map = env.fault_map(col_mem);
@@ -523,7 +521,7 @@ class test_fuse_accumulate extends tb_fuse_test;
     run_and_check(CTRL_ALL);
     model.pass_records(first);
     env.check(records_of_memory(first, row_mem) != 0 && records_of_memory(first, col_mem) != 0,
-              "wafer sort repaired neither test memory");
+              "wafer sort did not repair both test memories");
     program_expecting_success(first, "first pass");
     commit_all();
     check_registers(env.active, "after the first pass", '{row_mem / MAX_MEMS});
@@ -624,7 +622,6 @@ class test_fuse_overflow extends tb_fuse_test;
     bit ok;
     int list[$];
     tj_fuse_record_t records[$];
-    bit [tb_fuse_pkg::FUSE_BITS-1:0] full;
     int n;
 
     require_fuse(ok);
@@ -926,6 +923,7 @@ class test_fuse_locks extends tb_fuse_test;
     int list[$];
     bit [31:0] word;
     repair_state_t merged[int];
+    tj_fuse_record_t records[$];
 
     require_fuse(ok);
     if (!ok) return;
@@ -948,13 +946,21 @@ class test_fuse_locks extends tb_fuse_test;
     store.merge(merged);
     check_registers(merged, "boot with refused writes");
 
-    // during a program pass
+    // during a program pass, on an empty array
+    tb_fuse_pkg::clear();
+    new_store();
+    boot(done);
     standard_setup();
-    set_pulse_width(40);
+    set_pulse_width(200);
     small_memories(list);
     env.enable_only(list);
     foreach (list[k]) random_faults(list[k]);
     run_and_check(CTRL_ALL);
+    model.pass_records(records);
+    if (records.size() == 0) begin
+      env.fail("no repairs to program");
+      return;
+    end
     read_originals();
     env.apb.write(REG_FUSE_CTRL, 32'h1);
     env.idle(4);
@@ -1001,7 +1007,8 @@ class test_fuse_locks extends tb_fuse_test;
     env.apb.write(REG_CHAIN_DATA, 32'h1234, 1);
     env.apb.write(REG_CTRL, CTRL_START | CTRL_ALL, 1);
     env.apb.write(REG_FUSE_CTRL, 32'h1, 1);
-    still_busy(busy_bit, what, "START, PROGRAM and chain writes");
+    if (busy_bit == STATUS_BOOT_BUSY) env.apb.write(REG_CTRL, CTRL_RELEASE, 1);
+    still_busy(busy_bit, what, "START, PROGRAM, RELEASE and chain writes");
   endtask
 
   task still_busy(int busy_bit, string what, string after);
@@ -1057,6 +1064,11 @@ class test_boot_chain_broken extends tb_fuse_test;
     for (int m = 0; m < N_MEMS; m++) expected[tb_env::number(broken, m)] = '0;
     check_registers(expected, "boot with a broken chain");
     check_busy(broken);
+
+    // software releases the unrepaired cluster
+    env.apb.write(REG_CTRL, CTRL_RELEASE);
+    env.idle(20 + 2 * (env.stages_down(broken) + env.stages_up(broken)));
+    check_busy(-1);
 
     // intact again, every cluster loads
     env.chain_fault(broken, CHAIN_INTACT);
