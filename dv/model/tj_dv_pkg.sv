@@ -335,6 +335,7 @@ package tj_dv_pkg;
 `include "tj_bira_model.svh"
 `include "tj_march_model.svh"
 `include "tj_model.svh"
+`include "tj_diag_model.svh"
 `include "tj_fuse_model.svh"
 
 endpackage

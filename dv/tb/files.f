@@ -22,3 +22,4 @@ dv/tb/tb_power_check.sv
 dv/tb/tb_env_pkg.sv
 dv/tb/tb_tests_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/tb_jtag_bitbang.c

@@ -5,6 +5,7 @@ package tb_tests_pkg;
   import tb_sram_pkg::*;
   import tb_cfg_pkg::*;
   import tb_env_pkg::*;
+  import tb_link_pkg::*;
 
 `include "tb_test_base.svh"
 `include "tb_tests_fuse.svh"
@@ -14,6 +15,10 @@ package tb_tests_pkg;
 `include "tb_tests_regs.svh"
 `include "tb_tests_chain.svh"
 `include "tb_tests_sched.svh"
+`include "tb_jtag_driver.svh"
+`include "tb_jtag_bitbang.svh"
+`include "tb_tests_tap.svh"
+`include "tb_tests_diag.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -162,6 +167,50 @@ package tb_tests_pkg;
         end
         "fuse_tap_reset": begin
           test_fuse_tap_reset t = new();
+          test = t;
+        end
+        "tap_access": begin
+          test_tap_access t = new();
+          test = t;
+        end
+        "tap_trst": begin
+          test_tap_trst t = new();
+          test = t;
+        end
+        "tap_clk_reset": begin
+          test_tap_clk_reset t = new();
+          test = t;
+        end
+        "tap_network_run": begin
+          test_tap_network_run t = new();
+          test = t;
+        end
+        "tap_chain_open": begin
+          test_tap_chain_open t = new();
+          test = t;
+        end
+        "tap_openocd": begin
+          test_tap_openocd t = new();
+          test = t;
+        end
+        "diag_order": begin
+          test_diag_order t = new();
+          test = t;
+        end
+        "diag_column": begin
+          test_diag_column t = new();
+          test = t;
+        end
+        "diag_overflow": begin
+          test_diag_overflow t = new();
+          test = t;
+        end
+        "diag_unrepairable": begin
+          test_diag_unrepairable t = new();
+          test = t;
+        end
+        "diag_clear": begin
+          test_diag_clear t = new();
           test = t;
         end
         default: test = null;

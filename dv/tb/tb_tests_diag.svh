@@ -1,0 +1,374 @@
+// DIAGNOSIS REGISTERS
+localparam bit [15:0] REG_DIAG_CTRL = 16'h0500;
+localparam bit [15:0] REG_DIAG_COUNT = 16'h0504;
+localparam bit [15:0] REG_DIAG_OVERFLOW = 16'h0508;
+localparam bit [15:0] REG_DIAG_INDEX = 16'h050C;
+localparam bit [15:0] REG_DIAG_DATA = 16'h0510;
+localparam bit [15:0] REG_DIAG_COLLIDE = 16'h0528;
+localparam bit [31:0] CTRL_DIAG = 32'h1000;
+
+// DIAGNOSIS TEST BASE
+// Runs with DIAG set are checked by verdict and by log, not cycle by cycle, because the
+// march engine may hold in a diagnosis group.
+class tb_diag_test extends tb_tap_test;
+  tj_diag_model expected = new();
+  tj_log_entry_t log[$];
+  longint unsigned log_overflow;
+  longint unsigned log_collide;
+
+  // READOUT
+  task read_entry_apb(int index, output bit [31:0] words[LOG_WORDS]);
+    env.apb.write(REG_DIAG_INDEX, 32'(index));
+    for (int k = 0; k < LOG_WORDS; k++) env.apb.read(REG_DIAG_DATA + 16'(4 * k), words[k]);
+  endtask
+
+  task read_entry_tap(int index, output bit [31:0] words[LOG_WORDS]);
+    jtag.write(REG_DIAG_INDEX, 32'(index));
+    for (int k = 0; k < LOG_WORDS; k++) jtag.read(REG_DIAG_DATA + 16'(4 * k), words[k]);
+  endtask
+
+  task read_log();
+    bit [31:0] word;
+    bit [31:0] words[LOG_WORDS];
+    int count;
+
+    env.apb.read(REG_DIAG_COUNT, word);
+    count = int'(word[9:0]);
+    env.check(word[31:10] == 0 && count <= LOG_ENTRIES, $sformatf("DIAG_COUNT 0x%08h", word));
+    env.apb.read(REG_DIAG_OVERFLOW, word);
+    log_overflow = word;
+    env.apb.read(REG_DIAG_COLLIDE, word);
+    log_collide = word;
+    log.delete();
+    for (int i = 0; i < count && i < LOG_ENTRIES; i++) begin
+      read_entry_apb(i, words);
+      env.check(words[0][15:12] == 0 && words[0][31:29] == 0 && words[5][31:16] == 0,
+                $sformatf("entry %0d has bits set outside its fields: 0x%08h 0x%08h", i, words[0], words[5]));
+      log.push_back(tj_diag_model::entry_of(words));
+    end
+    if (count < LOG_ENTRIES) begin
+      read_entry_apb(count, words);
+      foreach (words[k])
+        env.check(words[k] == 0, $sformatf("DIAG_DATA[%0d] of entry %0d at DIAG_COUNT reads 0x%08h", k, count,
+                                           words[k]));
+    end
+  endtask
+
+  // RUN
+  // Every memory's result must match the model; the active registers follow the model.
+  task diag_run(bit [31:0] phases, output bit done, input bit diag = 1);
+    foreach (srams[num]) srams[num].scramble_contents();
+    build_model();
+    model.predict_all(phase_sel(phases));
+    foreach (srams[num]) srams[num].ops.delete();
+    env.run_start = cycle;
+    env.apb.write(REG_CTRL, CTRL_START | (phases & CTRL_ALL) | (diag ? CTRL_DIAG : 32'h0));
+    env.wait_done(4_000_000, done);
+    if (!done) return;
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) begin
+        int num = tb_env::number(c, m);
+        tj_mem_outcome out = model.outcome[c][m];
+        mem_result_t seen;
+        env.read_result(num, seen);
+        env.check(seen == out.result, $sformatf("memory %s result %s retries %0d, model %s retries %0d",
+                                                tb_scoreboard::mem_name(num), seen.verdict.name(), seen.retries,
+                                                out.result.verdict.name(), out.result.retries));
+        env.active[num] = out.final_state;
+      end
+  endtask
+
+  // EXPECTED LOG
+  // Memories are added in the order their first word shows in the log from entry from, then
+  // any memory with words that never showed, so a missing memory is caught too.
+  function void expect_run(int from);
+    bit listed[int];
+    int order[$];
+    for (int i = from; i < log.size(); i++)
+      if (!listed.exists(log[i].number)) begin
+        listed[log[i].number] = 1;
+        order.push_back(log[i].number);
+      end
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) begin
+        int num = tb_env::number(c, m);
+        tj_log_entry_t words[$];
+        if (listed.exists(num) || model.outcome[c][m] == null) continue;
+        tj_diag_model::memory_words(model.outcome[c][m], words);
+        if (words.size() != 0) order.push_back(num);
+      end
+    foreach (order[k])
+      if (model.outcome[order[k]/MAX_MEMS][order[k]%MAX_MEMS] != null)
+        expected.add_memory(model.outcome[order[k]/MAX_MEMS][order[k]%MAX_MEMS]);
+      else env.fail($sformatf("log holds memory %0d, which did not run", order[k]));
+  endfunction
+
+  function void compare_log(string when);
+    int shown = 0;
+    env.check(log.size() == expected.entries.size(), $sformatf("%s: DIAG_COUNT %0d, model %0d", when, log.size(),
+                                                              expected.entries.size()));
+    env.check(log_overflow == expected.overflow, $sformatf("%s: DIAG_OVERFLOW %0d, model %0d", when, log_overflow,
+                                                          expected.overflow));
+    env.check(log_collide == 0, $sformatf("%s: DIAG_COLLIDE %0d in a diagnosis run", when, log_collide));
+    for (int i = 0; i < log.size() && i < expected.entries.size(); i++) begin
+      tj_log_entry_t seen = log[i];
+      tj_log_entry_t want = expected.entries[i];
+      if (seen.number == want.number && seen.phase == want.phase && seen.addr == want.addr && seen.vec == want.vec)
+        continue;
+      if (shown++ < 5)
+        env.fail($sformatf("%s: entry %0d is %s, model %s", when, i, tj_diag_model::entry_text(seen),
+                           tj_diag_model::entry_text(want)));
+    end
+  endfunction
+
+  task clear_log();
+    env.apb.write(REG_DIAG_CTRL, 32'h1);
+    expected.clear();
+  endtask
+
+  // A data bit stuck at one in every word of a memory, so every read of zero fails.
+  function void stuck_bit(int num, int bit_index);
+    tj_fault_map map = env.fault_map(num);
+    type_entry_t e = env.entry_of(num);
+    for (int col = 0; col < mux_count(e); col++) map.add_column(e, STUCK1, col, bit_index);
+  endfunction
+
+  // Fast-column program: array and verify are W0, the read elements given, W1 and R1.
+  function tb_program column_program(int reads_per_word[$]);
+    tb_program p = new();
+    int next = 0;
+    p.bg[0] = '{invert_odd_col: 1'b0, invert_odd_row: 1'b0, tile: 32'h0000_0000};
+    p.elem[next++] = tb_program::march(0, 1, 0, '{OP_W0});
+    foreach (reads_per_word[k]) begin
+      march_op_e ops[$];
+      repeat (reads_per_word[k]) ops.push_back(OP_R0);
+      p.elem[next++] = tb_program::march(k % 2, 1, 0, ops);
+    end
+    p.elem[next++] = tb_program::march(1, 1, 0, '{OP_W1});
+    p.elem[next++] = tb_program::march(0, 1, 0, '{OP_R1});
+    p.set_section(SEC_SPARE, 0, 1);
+    p.set_section(SEC_ARRAY, 0, next - 1);
+    p.set_section(SEC_VERIFY, 0, next - 1);
+    return p;
+  endfunction
+
+  function int array_words(int num);
+    tj_mem_outcome out = model.outcome[num/MAX_MEMS][num%MAX_MEMS];
+    int count = 0;
+    foreach (out.fails[n]) if (out.fails[n].phase == FAIL_ARRAY) count++;
+    return count;
+  endfunction
+endclass
+
+// LOG ORDER
+// Random faults on several memories, every phase, log against the model word by word.
+class test_diag_order extends tb_diag_test;
+  virtual task body();
+    int list[$];
+    bit done;
+    process::self().srandom(env.seed);
+    standard_setup();
+    open_tap();
+    clear_log();
+    pick_memories(5, list);
+    env.enable_only(list);
+    foreach (list[k]) random_faults(list[k]);
+    diag_run(CTRL_ALL, done);
+    if (!done) return;
+    read_log();
+    expect_run(0);
+    compare_log("random faults");
+    env.check(expected.received > 0, "no failing word in the whole run");
+    close_tap();
+  endtask
+endclass
+
+// FAILING COLUMN
+// A data bit stuck in every word of two 256-word memories, walked fast-column by a single-read
+// element: a failing word on every cycle of that element, 512 words in all, so the log is
+// exactly full with no overflow.
+class test_diag_column extends tb_diag_test;
+  virtual task body();
+    int list[$];
+    bit done;
+    process::self().srandom(env.seed);
+    env.set_budget(1000);
+    env.load_program(column_program('{1}));
+    open_tap();
+    clear_log();
+    for (int c = 0; c < N_CLUSTERS && list.size() < 2; c++)
+      for (int m = 0; m < N_MEMS && list.size() < 2; m++) begin
+        int num = tb_env::number(c, m);
+        type_entry_t e = env.entry_of(num);
+        if (e.addr_bits == 8 && e.spare_cols != 0 && (list.size() == 0 || c != list[0] / MAX_MEMS)) list.push_back(num);
+      end
+    env.enable_only(list);
+    foreach (list[k]) stuck_bit(list[k], $urandom_range(int'(env.entry_of(list[k]).width) - 1));
+    diag_run(CTRL_ALL, done);
+    if (!done) return;
+    foreach (list[k])
+      env.check(array_words(list[k]) == 256, $sformatf("model gives memory %s %0d array words, expected one per word",
+                                                        tb_scoreboard::mem_name(list[k]), array_words(list[k])));
+    read_log();
+    expect_run(0);
+    compare_log("failing column");
+    env.check(log.size() == LOG_ENTRIES && log_overflow == 0, $sformatf("log holds %0d words, overflow %0d",
+                                                                       log.size(), log_overflow));
+    close_tap();
+  endtask
+endclass
+
+// OVERFLOW
+// 768 array words from one memory: 512 stored and 256 counted. A second run without a clear
+// only counts, and DIAG_CLEAR empties the log and zeroes the counters.
+class test_diag_overflow extends tb_diag_test;
+  virtual task body();
+    int num = -1;
+    bit done;
+    bit [31:0] word;
+    process::self().srandom(env.seed);
+    env.set_budget(1000);
+    env.load_program(column_program('{1, 2}));
+    open_tap();
+    clear_log();
+    for (int n = 0; n < N_CLUSTERS * MAX_MEMS && num < 0; n++)
+      if (n % MAX_MEMS < N_MEMS && env.entry_of(n).addr_bits == 8 && env.entry_of(n).spare_cols != 0) num = n;
+    env.enable_only('{num});
+    stuck_bit(num, $urandom_range(int'(env.entry_of(num).width) - 1));
+    if ($urandom_range(1) && env.entry_of(num).spare_rows != 0)
+      void'(env.fault_map(num).add_spare_row_cell(STUCK1, $urandom_range(env.entry_of(num).spare_rows - 1),
+                                                  $urandom_range(mux_count(env.entry_of(num)) - 1),
+                                                  $urandom_range(int'(env.entry_of(num).width) - 1)));
+
+    for (int run = 0; run < 2; run++) begin
+      diag_run(CTRL_ALL, done);
+      if (!done) return;
+      read_log();
+      expect_run(run == 0 ? 0 : LOG_ENTRIES);
+      compare_log($sformatf("run %0d past the end of the log", run));
+    end
+    env.check(expected.overflow > LOG_ENTRIES, $sformatf("model overflow %0d after two runs", expected.overflow));
+
+    clear_log();
+    read_log();
+    compare_log("after DIAG_CLEAR");
+    env.apb.read(REG_DIAG_OVERFLOW, word);
+    env.check(word == 0, $sformatf("DIAG_OVERFLOW %0d after DIAG_CLEAR", word));
+    close_tap();
+  endtask
+endclass
+
+// UNREPAIRABLE MEMORY
+// More failing rows and bits than the spares cover, so every sub-analyzer fails early in the
+// array pass. Diagnosis disables early exit, so every later word is logged too.
+class test_diag_unrepairable extends tb_diag_test;
+  virtual task body();
+    int list[$];
+    int num;
+    bit done;
+    type_entry_t e;
+    tj_mem_outcome out;
+    process::self().srandom(env.seed);
+    standard_setup();
+    open_tap();
+    clear_log();
+    pick_memories(2, list);
+    num = list[0];
+    e = env.entry_of(num);
+    env.enable_only(list);
+    for (int k = 0; k <= int'(e.spare_rows) + int'(e.spare_cols); k++)
+      void'(env.fault_map(num).add_cell(STUCK1, k * 3 % row_count(e), $urandom_range(mux_count(e) - 1),
+                                        k % int'(e.width)));
+    random_faults(list[1]);
+    diag_run(CTRL_ALL, done);
+    if (!done) return;
+    out = model.outcome[num/MAX_MEMS][num%MAX_MEMS];
+    env.check(out.verdict == VERDICT_UNREPAIRABLE, $sformatf("model verdict %s", out.verdict.name()));
+    env.check(out.all_failed_after.size() > 0 && out.all_failed_after[0] > 0 &&
+              out.all_failed_after[0] < array_words(num),
+              $sformatf("early exit would not cut the log: %0d array words, every sub-analyzer failed after %0d",
+                        array_words(num), out.all_failed_after.size() > 0 ? out.all_failed_after[0] : -1));
+    read_log();
+    expect_run(0);
+    compare_log("unrepairable memory");
+    close_tap();
+  endtask
+endclass
+
+// CLEAR AND READOUT
+// START does not clear the log, a run without DIAG adds nothing, DIAG_CLEAR over APB and over
+// REGACC empties it, and entries read over APB and over REGACC agree.
+class test_diag_clear extends tb_diag_test;
+  virtual task body();
+    int list[$];
+    bit done;
+    bit [31:0] word;
+    bit [31:0] apb_words[LOG_WORDS];
+    bit [31:0] tap_words[LOG_WORDS];
+    int stored;
+    process::self().srandom(env.seed);
+    standard_setup();
+    open_tap();
+    clear_log();
+    pick_memories(2, list);
+    env.enable_only(list);
+    foreach (list[k]) begin
+      random_faults(list[k]);
+      void'(env.fault_map(list[k]).add_cell(STUCK0, 1, 0, 0));
+    end
+
+    // two runs accumulate
+    diag_run(CTRL_ALL, done);
+    if (!done) return;
+    read_log();
+    expect_run(0);
+    compare_log("first run");
+    stored = log.size();
+    diag_run(CTRL_ALL, done);
+    if (!done) return;
+    read_log();
+    expect_run(stored);
+    compare_log("second run without a clear");
+
+    // a run without DIAG sends nothing to the log
+    diag_run(CTRL_ALL, done, 0);
+    if (!done) return;
+    read_log();
+    compare_log("run without DIAG");
+
+    // readout over REGACC against APB, counters included
+    tap_expect(REG_DIAG_COUNT, log.size(), "DIAG_COUNT");
+    tap_expect(REG_DIAG_OVERFLOW, 32'(log_overflow), "DIAG_OVERFLOW");
+    tap_expect(REG_DIAG_COLLIDE, 32'(log_collide), "DIAG_COLLIDE");
+    for (int n = 0; n < 3 && log.size() > 0; n++) begin
+      int index = n == 0 ? 0 : n == 1 ? log.size() - 1 : $urandom_range(log.size() - 1);
+      read_entry_tap(index, tap_words);
+      read_entry_apb(index, apb_words);
+      for (int k = 0; k < LOG_WORDS; k++)
+        env.check(tap_words[k] == apb_words[k] && apb_words[k] == tj_diag_model::data_word(expected.entries[index], k),
+                  $sformatf("entry %0d word %0d: REGACC 0x%08h, APB 0x%08h, model 0x%08h", index, k, tap_words[k],
+                            apb_words[k], tj_diag_model::data_word(expected.entries[index], k)));
+    end
+    jtag.write(REG_DIAG_INDEX, 32'hFFFF_FFFF);
+    apb_expect(REG_DIAG_INDEX, 32'h1FF, "DIAG_INDEX after writing every bit");
+
+    // refused writes carry no ERROR code
+    env.apb.write(REG_DIAG_COUNT, 32'h1, 1);
+    env.apb.write(REG_DIAG_DATA, 32'h1, 1);
+    env.apb.write(16'h052C, 32'h1, 1);
+    jtag.write(REG_DIAG_OVERFLOW, 32'h1, 1);
+    apb_expect(REG_ERROR, 32'h0, "ERROR after refused diagnosis writes");
+
+    // clear over REGACC, then a run fills from entry 0
+    jtag.write(REG_DIAG_CTRL, 32'h1);
+    expected.clear();
+    read_log();
+    compare_log("after DIAG_CLEAR over REGACC");
+    diag_run(CTRL_ALL, done);
+    if (!done) return;
+    read_log();
+    expect_run(0);
+    compare_log("run after the clear");
+    close_tap();
+  endtask
+endclass
