@@ -2728,9 +2728,9 @@ Step                           Cycles    Source
 link ready                     42        LINK_DRAIN and the DN_SYNC round trip
 walk                           606       120 words at about five cycles each
 shift                          2,128     marker and 32 slots of 66 bits
-slot waits                     121       records placed after their slot ended
+slot waits                     91 to 99  records placed after their slot ended
 update and release             15        LCH_UPDATE round trip, DN_RELEASE
-total                          2,912     unit testbench, 2,911 and 2,913
+total                          2,885     unit testbench, 2,881 and 2,889
 ============================== ========= ======================================
 
 The LCH_OPEN answers come back during the walk, so the marker starts as
@@ -2744,13 +2744,13 @@ the records behind it follow at one per cycle.
 Staging
 ^^^^^^^
 
-At 32 clusters the loader holds 2,531 bits of fuse contents.
+At 32 clusters the loader holds 2,787 bits of fuse contents.
 
 ==================================== ======
 Storage                              Bits
 ==================================== ======
 slot buffers, 32 x 66                2,112
-stream windows, 4 x 64               256
+stream windows, 4 x 128              512
 walk byte window and header          96
 merged record and record pipeline    67
 ==================================== ======

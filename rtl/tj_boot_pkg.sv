@@ -34,8 +34,8 @@ package tj_boot_pkg;
   } fuse_record_t;
 
   // STAGING
-  localparam int WINDOW_BYTES = 8;  // per stream: one record at the head, one word arriving
-  localparam int WINDOW_CNT_W = 4;
+  localparam int WINDOW_BYTES = 16;  // per stream, room to read ahead while records wait
+  localparam int WINDOW_CNT_W = 5;
   localparam int SLOT_W = 6;  // slot index, MAX_MEMS included
   localparam int SEG_POS_W = SEG_LEN_W;
 

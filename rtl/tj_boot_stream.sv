@@ -51,7 +51,6 @@ module tj_boot_stream
   logic [PASSES-1:0] live;  // records still to come
   logic [PASSES-1:0] head;  // a whole record at the window head
   logic [PASSES-1:0] want;
-  logic [PASSES-1:0] starving;
   logic [PASSES-1:0][KEY_W-1:0] key;
   fuse_record_t [PASSES-1:0] head_record;
 
@@ -61,11 +60,11 @@ module tj_boot_stream
     assign head[k] = count_q[k] >= WINDOW_CNT_W'(RECORD_BYTES);
     assign live[k] = head[k] || left_q[k] != '0 || (pending_q && pend_stream_q == 2'(k));
     assign want[k] = left_q[k] != '0 && count_q[k] <= WINDOW_CNT_W'(WINDOW_BYTES - WORD_BYTES);
-    assign starving[k] = want[k] && !head[k];
   end
 
   // READ CHOICE
-  // A stream without a whole record holds up the merge, so it is served first.
+  // The stream holding the fewest bytes is served first, so a stream without
+  // a whole record, which holds up the merge, never waits behind the others.
   logic [1:0] read_stream;
   logic read_any;
   logic [1:0] read_offset;
@@ -75,15 +74,10 @@ module tj_boot_stream
   always_comb begin
     read_stream = '0;
     read_any = 1'b0;
-    for (int k = PASSES - 1; k >= 0; k--) begin
-      if (want[k]) begin
+    for (int k = 0; k < PASSES; k++) begin
+      if (want[k] && (!read_any || count_q[k] < count_q[read_stream])) begin
         read_stream = 2'(k);
         read_any = 1'b1;
-      end
-    end
-    for (int k = PASSES - 1; k >= 0; k--) begin
-      if (starving[k]) begin
-        read_stream = 2'(k);
       end
     end
   end

@@ -157,6 +157,14 @@ module tb_boot_bench
   bit marker_ok[N_CLUSTERS];
   int releases[N_CLUSTERS];
   int expected_len[N_CLUSTERS];
+  int slot_end[N_CLUSTERS][MAX_MEMS];  // shift count at the end of each slot, marker included
+
+  // Slot of a cluster's next shift, from its own segment lengths.
+  function automatic int slot_at(int c, int count);
+    int slot = count < MARKER_W ? -1 : 0;
+    while (slot >= 0 && slot < N_MEMS - 1 && count >= slot_end[c][slot]) slot++;
+    return slot;
+  endfunction
 
   function automatic void cluster_reset(int c);
     chain_q[c].delete();
@@ -165,6 +173,8 @@ module tb_boot_bench
     updated[c] = 0;
     marker_ok[c] = 0;
   endfunction
+
+  int lockstep_slot;
 
   always @(posedge clk) begin
     cmd_ack <= '0;
@@ -179,6 +189,17 @@ module tb_boot_bench
         chain_open[c] = 1'b0;
       end
     end else begin
+      // Lockstep: every cluster that shifts in a cycle is in the same slot.
+      lockstep_slot = -2;
+      for (int c = 0; c < clusters; c++) begin
+        if (shift[c] && link_ready[c] && chain_open[c] && !lost[c]) begin
+          int slot = slot_at(c, shifts[c]);
+          if (lockstep_slot == -2) lockstep_slot = slot;
+          else if (slot != lockstep_slot)
+            fail($sformatf("cluster %0d shifts slot %0d while another shifts slot %0d", c, slot, lockstep_slot));
+        end
+      end
+
       for (int c = 0; c < clusters; c++) begin
         bit losing;
         losing = !lost[c] && lose_at[c] >= 0 && shifts[c] == lose_at[c] && chain_open[c];
@@ -411,6 +432,11 @@ module tb_boot_bench
     int limit;
     foreach (type_table[t]) type_table[t] = layout.types[t];
     for (int c = 0; c < clusters; c++) begin
+      int total = MARKER_W;
+      for (int slot = 0; slot < N_MEMS; slot++) begin
+        total += layout.seg_len(c, N_MEMS - 1 - slot);
+        slot_end[c][slot] = total;
+      end
       expected_len[c] = layout.chain_len(c);
       if (phys_len[c] == 0) phys_len[c] = expected_len[c];
       lost[c] = 1'b0;
@@ -623,6 +649,18 @@ module tb_boot_bench
     foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
   endfunction
 
+  // Many records on few memories, so the fuse reads outweigh the shifts.
+  function automatic void setup_dense();
+    layout.widest_types();
+    default_links(2);
+    fuse_latency = 4;
+    fuse_stall_pct = 0;
+    reset_at = -1;
+    plans.delete();
+    overlong = 1'b0;
+    for (int p = 0; p < MAX_PASSES; p++) plan_pass(35, 1'b0, 1'b0, 1'b1);
+  endfunction
+
   initial begin
     string name;
     int cases;
@@ -645,6 +683,7 @@ module tb_boot_bench
       "tiny:random", "tiny:faults", "tiny:reset": cases = cases / 2;
       "full:random", "full:reset": cases = cases / 10 + 1;
       "small:edges", "tiny:edges": cases = 4;
+      "small:dense": cases = 1;
       "full:budget": cases = 1;
       default: cases = 0;
     endcase
@@ -659,12 +698,18 @@ module tb_boot_bench
         end
         "reset": setup_reset();
         "edges": setup_edges(n);
+        "dense": setup_dense();
         default: setup_budget();
       endcase
       build_expectation();
       run_boot();
       check_boot(faulty);
       if (name == "faults" && n % 4 == 3) check(lost[victim], "cluster reset did not happen");
+      if (name == "dense") begin
+        $display("%s dense: %0d records in %0d passes, %0d fuse reads, %0d shift cycles, repair-done after %0d cycles",
+                 LABEL, records_total, plans.size(), fuse_count, layout.shift_cycles(), boot_cycles);
+        $display("%s dense: first shift in cycle %0d, last in cycle %0d", LABEL, first_shift, last_shift);
+      end
       if (name == "budget") begin
         check(records_total == 150, $sformatf("%0d records in the budget image", records_total));
         check(boot_cycles <= budget_cycles, $sformatf("repair-done after %0d cycles, budget %0d", boot_cycles,
