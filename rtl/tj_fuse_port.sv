@@ -93,7 +93,7 @@ module tj_fuse_port
 
   assign rd_ack_o     = ack_q;
   assign rd_data_o    = data_q;
-  assign boot_busy_o  = pass_busy_i || !port_free;
+  assign boot_busy_o  = !rst_n || pass_busy_i || !port_free;
   assign boot_ack_o   = ack_boot_q;
   assign boot_data_o  = ack_boot_q ? data_q : '0;
   assign fuse_rd_o    = rd_q;

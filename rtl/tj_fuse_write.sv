@@ -20,7 +20,7 @@ module tj_fuse_write
     input  logic                   rec_end_i,         // no further record will come
     input  logic                   chain_ok_i,        // with rec_end_i: every marker found
     // results
-    output logic                   bit_error_o,       // one cycle: a word had refused or misread bits
+    output logic                   bit_error_o,       // one cycle: a refused bit, or bad bits in a compared word
     output logic [           11:0] err_addr_o,
     output logic                   err_addr_valid_o,
     output logic [ERR_COUNT_W-1:0] err_count_o,
