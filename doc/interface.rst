@@ -664,6 +664,122 @@ Bits    Field            Meaning
 [15:14] zero
 ======= ================ =====================================================
 
+Model check
+~~~~~~~~~~~
+
+The link protocol is model-checked at message level in dv/model/link/tj_link.m,
+one hub port and one cluster. ``make model`` runs it through rumur. It
+explores about 2.6 million states in under a minute and finds no error.
+
+The model holds two beats in flight in each direction. Chain shifts and
+upstream chain bits share the queue with the beats, so their order is kept.
+Any part can be reset at any step: the hub alone, the cluster alone, or a chip
+reset in which the hub, the cluster and both pipes each enter reset once, in
+any order. A pipe in reset loses every beat in it. Traffic comes in three
+scenarios, chosen at the start so that the state space is a sum and not a
+product:
+
+- launches with aborts and result reads, so an abort can cross UP_DONE and
+  answers of two kinds are in flight together
+- launches whose groups send multi-beat UP_DIAG words
+- an APB chain access (open, writes, update or close)
+
+Each scenario is also run without resets, with one stray beat (an unknown
+opcode or a later beat) put on either link at any step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Check
+     - Kind
+   * - While the link is ready, the cluster has taken a DN_SYNC of the hub's
+       current session with the hub's epoch, unless the cluster was reset
+       since
+     - invariant
+   * - A group of the current session runs only while the hub holds its power
+     - invariant
+   * - No group of an earlier session runs while the link is ready
+     - invariant
+   * - Every UP_READY, UP_DONE, UP_RESULT, UP_CHAIN, chain bit and UP_DIAG the
+       hub takes answers the request it is matched with, in the current session
+     - assertion
+   * - Beats of two messages are never joined into one
+     - assertion
+   * - The hub records a link fault only after a cluster reset or a stray beat
+     - assertion
+   * - A message that a state does not expect
+     - error
+   * - After the last reset or stray beat, the link can come up, power is
+       released, a result read is answered and a chain access ends
+     - liveness
+   * - No state without a next step
+     - deadlock
+
+The checks pause while a chip reset is under way, because the part still to
+be reset loses whatever it did meanwhile. A session starts at a hub reset or
+at an UP_HELLO on a ready link. Everything in flight or owed before it is
+stale.
+
+We had to decide how time enters an untimed model:
+
+- LINK_RETRY and LINK_HELLO are longer than a pipe, so a DN_SYNC or UP_HELLO
+  is sent again only after the last one has left the pipe. The model's epoch
+  has four values and a retry never reuses one still in flight, as the real
+  256 values never do.
+- LINK_DRAIN outlasts the skew of a chip reset and every answer to a request
+  sent before the hub reset. This is an assumption on the cluster's answer
+  time, see the first counterexample below.
+
+Each rule the model rests on can be switched off in the model, which then
+finds the counterexample below. Each counterexample is a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Rule switched off
+     - Counterexample
+     - Test
+   * - LINK_DRAIN outlasts the cluster's answer to a DN_SYNC of the hub's
+       previous reset
+     - The hub sends DN_SYNC with epoch 0 and is reset. The cluster takes that
+       DN_SYNC and answers after the new hub's drain has ended. The new hub,
+       waiting for epoch 0 again, takes that UP_READY, and the answer to its own
+       DN_SYNC then arrives on a ready link as a fault.
+     - link_double_hub_reset
+   * - A DN_SYNC drops the answers still owed and the UP_DONE of the group it
+       aborts (`Cluster rules`_)
+     - A hub reset hits a running group. The UP_DONE of the aborted group leaves
+       after UP_READY and reaches the hub with no launch outstanding, or would be
+       matched with the next launch.
+     - link_resets
+   * - A cut-off DN_LAUNCH is answered with UP_DONE, every lane ABORTED
+     - A stray beat cuts the launch off, the cluster drops it, and the hub
+       holds the group's power for ever. The specification does not have this
+       rule yet.
+     - link_cut_launch
+   * - UP_HELLO refuses a chain write whose bits are still out (`Requests that
+       meet`_)
+     - A cluster reset drops the shifts of a chain write and the hub waits for
+       bits that never come.
+     - link_chain_reset
+
+The model also shows that a pipe that leaves reset before both ends have
+entered theirs can join the first beat of one message to a later beat of
+another. The receiver acts on the joined message until its own reset comes,
+or the message belongs to an earlier session and is cleaned up by the next
+DN_SYNC.
+
+The model leaves out the program copy (DN_ELEM, DN_BG, DN_SECTIONS, tested by
+link_program), DN_CLEAR, DN_MARK and DN_RELEASE, message contents, messages
+longer than two beats (UP_DIAG has two), writes longer than one chain bit,
+cycle timing beyond the two assumptions above, more than one cluster, the
+loader and fuse controller as chain owners, and a pipe reset alone, which the
+specification excludes (`Link pipe reset`_). Stray beats are put on a link
+only in runs without resets, one per run, because with resets the liveness
+check runs past five minutes.
+
 
 tj_collar
 ---------
