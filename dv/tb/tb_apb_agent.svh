@@ -13,6 +13,9 @@ localparam bit [15:0] REG_SEC_SPARE = 16'h0028;
 localparam bit [15:0] REG_SEC_ARRAY = 16'h002C;
 localparam bit [15:0] REG_SEC_VERIFY = 16'h0030;
 localparam bit [15:0] REG_POLICY = 16'h0034;
+localparam bit [15:0] REG_LINK_READY = 16'h0038;
+localparam bit [15:0] REG_LINK_FAULT = 16'h003C;
+localparam bit [15:0] REG_LINK_STATUS = 16'h0280;
 localparam bit [15:0] REG_BG_TILE = 16'h0040;
 localparam bit [15:0] REG_BG_FLAGS = 16'h0060;
 localparam bit [15:0] REG_ELEM = 16'h0080;
@@ -54,6 +57,7 @@ class tb_apb_agent;
   string first_problem;
   longint unsigned transfers;
   int max_seen_wait;
+  int last_wait;  // wait states of the last transfer
   semaphore bus = new(1);  // tests may poll from a second thread
   bit [31:0] gap_state = 32'h1;
 
@@ -86,7 +90,8 @@ class tb_apb_agent;
         break;
       end
     end while (vif.cb.pready !== 1'b1);
-    if (waits - 1 > max_seen_wait) max_seen_wait = waits - 1;
+    last_wait = waits - 1;
+    if (last_wait > max_seen_wait) max_seen_wait = last_wait;
     rdata = vif.cb.prdata;
     slverr = vif.cb.pslverr;
     vif.psel <= 1'b0;

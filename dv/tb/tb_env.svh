@@ -87,18 +87,24 @@ class tb_env;
     wait_ready();
   endtask
 
+  // LINK_READY is polled as software would, and must agree with the handshake seen on the
+  // links. The hub sends the whole program once a link is up, so requests wait for that too.
   task wait_ready(int max_cycles = 4000);
     bit [31:0] status;
+    bit [31:0] all = 32'((64'd1 << N_CLUSTERS) - 1);
+    bit [31:0] ready;
     int waited = 0;
-    while (!all_ready(N_CLUSTERS) && waited < max_cycles) begin
-      @(sys.cb);
-      waited++;
-    end
-    if (!all_ready(N_CLUSTERS)) begin
-      fail($sformatf("links not ready %0d cycles after reset", max_cycles));
+    do begin
+      apb.read(REG_LINK_READY, ready);
+      waited += 10;
+      if (ready != all) idle(10);
+    end while (ready != all && waited < max_cycles);
+    if (ready != all) begin
+      fail($sformatf("LINK_READY 0x%08h %0d cycles after reset", ready, max_cycles));
       return;
     end
-    idle(4);
+    check(all_ready(N_CLUSTERS), "LINK_READY shows every link up, but a link's handshake has not completed");
+    idle(100);
     if (!HAS_OPTIONS) return;
     do begin
       apb.read(REG_STATUS, status);
@@ -277,6 +283,7 @@ class tb_env;
 
   bit [31:0] last_results[int];
 
+  // Outside a run nothing else waits for the link, so every read takes exactly its round trip.
   task read_results();
     bit [31:0] word;
     last_results.delete();
@@ -284,8 +291,21 @@ class tb_env;
       for (int m = 0; m < N_MEMS; m++) begin
         apb.read(result_addr(c, m), word);
         last_results[number(c, m)] = word;
+        check_waits($sformatf("RESULT[%0d][%0d] read", c, m), 14 + round_trip(c));
       end
   endtask
+
+  // WAIT STATES
+  function int round_trip(int cluster);
+    return stages_down(cluster) + stages_up(cluster);
+  endfunction
+
+  function void check_waits(string what, int expected, int seen = -1);
+    if (seen < 0) seen = apb.last_wait;
+    if (seen != expected)
+      fail($sformatf("%s took %0d wait states, expected %0d with %0d+%0d link stages", what, seen, expected,
+                     stages_down(), stages_up()));
+  endfunction
 
   function mem_result_t result_of(int num);
     bit [31:0] word = last_results.exists(num) ? last_results[num] : '0;
@@ -349,11 +369,14 @@ class tb_env;
     end
   endfunction
 
+  int chain_waits;  // wait states of the last chain write
+
   task chain_command(int cluster, int command, bit [31:0] data = 0);
     bit [31:0] status;
     int polls = 0;
     if (command < 0) apb.write(REG_CHAIN_DATA, data);
     else apb.write(REG_CHAIN_CTRL, 32'(command) | (32'(cluster) << 8));
+    chain_waits = apb.last_wait;
     do begin
       apb.read(REG_CHAIN_CTRL, status);
       polls++;
@@ -373,6 +396,8 @@ class tb_env;
 
     encode_chain(cluster, load, in_stream);
     chain_command(cluster, open_command);
+    check_waits($sformatf("chain open %0d", open_command),
+                N_MEMS + (open_command == 3'd2 ? 39 : 42) + 2 * round_trip(cluster), chain_waits);
     apb.read(REG_CHAIN_CTRL, status);
     check(int'(status[27:16]) == length, $sformatf("cluster %0d chain length %0d, expected %0d", cluster,
                                                    status[27:16], length));
@@ -381,10 +406,13 @@ class tb_env;
       bit [31:0] data = '0;
       for (int b = 0; b < 32 && k + b < length; b++) data[b] = in_stream[k+b];
       chain_command(cluster, -1, data);
+      check_waits($sformatf("chain shift at bit %0d", k), (length - k < 32 ? length - k : 32) + 11 + round_trip(cluster),
+                  chain_waits);
       apb.read(REG_CHAIN_DATA, word);
       for (int b = 0; b < 32 && k + b < length; b++) out_stream.push_back(word[b]);
     end
     chain_command(cluster, update ? 4 : 5);
+    check_waits(update ? "chain update" : "chain close", (update ? 23 : 16) + round_trip(cluster), chain_waits);
     apb.read(REG_CHAIN_CTRL, status);
     check(!status[2], $sformatf("cluster %0d chain error after %s", cluster, update ? "update" : "close"));
     check(!status[1], $sformatf("cluster %0d chain still open", cluster));

@@ -6,6 +6,7 @@ package tb_tests_pkg;
   import tb_cfg_pkg::*;
   import tb_env_pkg::*;
   import tb_link_pkg::*;
+  import tb_link_pkg::*;
 
 `include "tb_test_base.svh"
 `include "tb_tests_fuse.svh"

@@ -5,8 +5,9 @@ class test_regs_access extends tb_test;
   virtual task body();
     bit [31:0] word;
     bit [31:0] expected;
-    bit [15:0] read_only[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_POWER, REG_CYCLES, result_addr(0, 0)};
-    bit [15:0] unmapped[$] = '{16'h0038, 16'h003C, 16'h0308, 16'h0800, 16'hF000};
+    bit [15:0] read_only[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_POWER, REG_CYCLES, REG_LINK_READY, REG_LINK_FAULT,
+                                REG_LINK_STATUS, result_addr(0, 0)};
+    bit [15:0] unmapped[$] = '{16'h0180, 16'h0308, 16'h0800, 16'hF000};
     bit done;
 
     // identity
@@ -83,6 +84,71 @@ class test_regs_access extends tb_test;
     env.check(!word[0] && env.sys.irq === 1'b0, "irq not cleared by writing one to IRQ_STATUS.done");
     env.apb.read(REG_CYCLES, word);
     env.check(word != 0, "CYCLES zero after a run");
+
+    if (N_CLUSTERS > 1) link_refusals();
+  endtask
+
+  // REQUESTS TO A CLUSTER WHOSE LINK IS DOWN
+  // The upstream half of cluster 1 is cut before a reset of the hub alone, so its link never
+  // comes up. Requests for it are refused at once, and cluster 0 is served as usual.
+  task link_refusals();
+    bit [31:0] word;
+    int down = N_CLUSTERS - 1;
+
+    env.links.up_drop[down] = 1'b1;
+    env.drive_reset(BLOCK_HUB, 0, 1'b0);
+    env.idle(3);
+    env.drive_reset(BLOCK_HUB, 0, 1'b1);
+    env.idle(LINK_DRAIN + 4 * LINK_RETRY);
+    env.check(!tb_link_pkg::ready[down] && tb_link_pkg::ready[0], "link states not as cut for the refusal test");
+    env.apb.read(REG_LINK_READY, word);
+    env.check(word == 32'(((64'd1 << N_CLUSTERS) - 1) & ~(64'd1 << down)),
+              $sformatf("LINK_READY 0x%08h with the link of cluster %0d cut", word, down));
+
+    env.apb.read(result_addr(down, 0), word, 1);
+    env.check_waits("refused RESULT read", 2);
+    expect_error(ERR_LINK, "a RESULT read of a cluster whose link is down");
+    env.apb.read(result_addr(0, 0), word);
+    expect_error(ERR_NONE, "a RESULT read of a cluster whose link is up");
+    if (!HAS_OPTIONS) begin
+      // with fuses the loader waits for the link and the busy refusal comes first
+      env.apb.write(REG_CHAIN_CTRL, 32'h2 | (32'(down) << 8), 1);
+      env.check_waits("refused chain write", 2);
+      expect_error(ERR_LINK, "a CHAIN_CTRL write to a cluster whose link is down");
+      env.load_program(tb_program::standard());
+      env.set_budget(1000);
+      env.apb.write(REG_CTRL, CTRL_START | CTRL_ARRAY, 1);
+      expect_error(ERR_LINK, "START while a link is down");
+      env.apb.read(REG_STATUS, word);
+      env.check(!word[STATUS_BUSY], "a run started while a link was down");
+    end
+
+    // once the cut is mended the next DN_SYNC brings the link up
+    env.links.up_drop[down] = 1'b0;
+    env.wait_ready();
+    env.apb.read(result_addr(down, 0), word);
+    expect_error(ERR_NONE, "a RESULT read after the link came up");
+
+    // a reset of that cluster alone is seen as UP_HELLO on a ready link
+    env.pulse_reset(BLOCK_CLUSTER, down, 0, 3);
+    env.idle(40);
+    env.wait_ready();
+    env.apb.read(REG_ERROR, word);
+    env.check(word[3:0] == ERR_LINK, $sformatf("ERROR %0d after a reset of cluster %0d alone, expected %0d", word[3:0],
+                                               down, ERR_LINK));
+    env.apb.write(REG_ERROR, 32'h0);
+    env.apb.read(REG_LINK_FAULT, word);
+    env.check(word == 32'(64'd1 << down), $sformatf("LINK_FAULT 0x%08h after a reset of cluster %0d alone", word, down));
+    env.apb.read(REG_LINK_STATUS + 16'(4 * down), word);
+    env.check(word[0] && word[2], $sformatf("LINK_STATUS[%0d] 0x%04h after its reset, expected ready and fault", down,
+                                            word[15:0]));
+  endtask
+
+  task expect_error(error_e code, string what);
+    bit [31:0] word;
+    env.apb.read(REG_ERROR, word);
+    env.check(word[3:0] == code, $sformatf("ERROR %0d after %s, expected %0d", word[3:0], what, code));
+    env.apb.write(REG_ERROR, 32'h0);
   endtask
 
   task refused_start(string why);

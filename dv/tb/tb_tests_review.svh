@@ -248,23 +248,26 @@ class test_dr10_busy extends tb_test;
     bit [143:0] data;
     bit done;
 
-    // busy from reset until RELEASE, and requests meanwhile never reach the memory
-    foreach (func_vifs[n]) env.check(func_vifs[n].busy === 1'b1, $sformatf("memory %s not busy after reset",
-                                                                          tb_scoreboard::mem_name(n)));
-    env.check(env.sys.repair_done === 1'b0, "repair_done high after reset");
-    srams[num].ops.delete();
-    functional_write(func, 5, 144'h1234);
-    functional_write(func, 6, 144'h5678);
-    env.idle(10);
-    env.check(srams[num].ops.size() == 0, $sformatf("%0d functional operations reached a busy memory",
-                                                   srams[num].ops.size()));
+    if (HAS_OPTIONS) begin
+      // with fuses the loader has released every collar by the time boot ends
+      check_released("after boot");
+      check_status_repair_done(1);
+    end else begin
+      // busy from reset until RELEASE, and requests meanwhile never reach the memory
+      foreach (func_vifs[n]) env.check(func_vifs[n].busy === 1'b1, $sformatf("memory %s not busy after reset",
+                                                                            tb_scoreboard::mem_name(n)));
+      env.check(env.sys.repair_done === 1'b0, "repair_done high after reset");
+      srams[num].ops.delete();
+      functional_write(func, 5, 144'h1234);
+      functional_write(func, 6, 144'h5678);
+      env.idle(10);
+      env.check(srams[num].ops.size() == 0, $sformatf("%0d functional operations reached a busy memory",
+                                                     srams[num].ops.size()));
 
-    release_repair();
-    env.idle(3);
-    env.check(env.sys.repair_done === 1'b1, "repair_done low after RELEASE");
-    foreach (func_vifs[n]) env.check(func_vifs[n].busy === 1'b0, $sformatf("memory %s busy after RELEASE",
-                                                                          tb_scoreboard::mem_name(n)));
-    check_status_repair_done(1);
+      release_repair();
+      check_released("after RELEASE");
+      check_status_repair_done(1);
+    end
 
     // functional traffic passes
     data = {16{9'h1a5}};
@@ -294,13 +297,37 @@ class test_dr10_busy extends tb_test;
     env.idle(3);
     env.check(func.busy === 1'b0, "busy after the run");
 
-    // a clk reset brings busy back until the next RELEASE
+    // a clk reset brings busy back until the next RELEASE, or until boot ends
+    if (HAS_OPTIONS) begin
+      env.reset();
+      check_released("after a second boot");
+      return;
+    end
     env.reset();
     env.check(func.busy === 1'b1 && env.sys.repair_done === 1'b0, "busy or repair_done wrong after a second reset");
     check_status_repair_done(0);
     release_repair();
-    env.idle(3);
-    env.check(func.busy === 1'b0, "busy after the second RELEASE");
+    check_released("after the second RELEASE");
+  endtask
+
+  // RELEASE raises repair_done at once, and DN_RELEASE frees the collars once it has crossed
+  // the downstream link and the cluster.
+  task check_released(string when);
+    int limit = 16 + env.stages_down();
+    int waited = 0;
+    bit any_busy = 1;
+    while (any_busy && waited <= limit) begin
+      any_busy = 0;
+      foreach (func_vifs[n]) if (func_vifs[n].busy !== 1'b0) any_busy = 1;
+      if (any_busy) begin
+        env.idle(1);
+        waited++;
+      end
+    end
+    env.check(env.sys.repair_done === 1'b1, {"repair_done low ", when});
+    foreach (func_vifs[n]) env.check(func_vifs[n].busy === 1'b0, $sformatf("memory %s still busy %0d cycles %s",
+                                                                          tb_scoreboard::mem_name(n), limit, when));
+    $display("[%0d] collars released %0d cycles %s", cycle, waited, when);
   endtask
 
   task check_status_repair_done(bit value);

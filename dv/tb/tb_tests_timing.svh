@@ -132,6 +132,7 @@ class test_reset_midrun extends tb_test;
 
       // idle after reset: no memory traffic, no repair, busy until release
       env.idle(50);
+      env.wait_ready();
       foreach (list[k]) begin
         tb_sram sram = srams[list[k]];
         foreach (sram.ops[n])
@@ -143,7 +144,7 @@ class test_reset_midrun extends tb_test;
         env.check(env.port_state(list[k]) == '0, $sformatf("memory %s repair port%s after reset",
                                                           tb_scoreboard::mem_name(list[k]),
                                                           tb_env::state_text(env.port_state(list[k]))));
-        env.check(func_vifs[list[k]].busy === 1'b1, "functional side not busy after reset");
+        if (!HAS_OPTIONS) env.check(func_vifs[list[k]].busy === 1'b1, "functional side not busy after reset");
       end
       check_idle_registers();
 
@@ -165,6 +166,7 @@ class test_reset_midrun extends tb_test;
       reset_with_access(reset_end);
       env.apb.read(REG_CHAIN_CTRL, word);
       env.check(!word[0] && !word[1], $sformatf("CHAIN_CTRL 0x%08h after a reset during shifting", word));
+      env.wait_ready();
       st.row_en[1] = 1;
       st.row_addr[1] = 33;
       load[num] = st;
@@ -274,6 +276,10 @@ class test_abort_phases extends tb_test;
     run_and_check(CTRL_ALL);
   endtask
 
+  function longint unsigned abort_arrival(int cluster);
+    return abort_arrival_since(cluster, env.run_start);
+  endfunction
+
   task check_aborted(int num, string phase, longint unsigned abort_at);
     tj_mem_outcome out = model.outcome[num/MAX_MEMS][num%MAX_MEMS];
     mem_result_t seen = env.result_of(num);
@@ -285,14 +291,38 @@ class test_abort_phases extends tb_test;
     env.check(env.port_state(num) == tb_env::spares_only(out.start_state),
               $sformatf("memory %s: repair port%s after abort in the %s phase", name,
                         tb_env::state_text(env.port_state(num)), phase));
-    // the march stops at the next operation, allowing for the APB write and the command pipeline
-    if (sram.ops.size() != 0)
-      env.check(sram.ops[$].cycle <= abort_at + 8, $sformatf("memory %s: operation at cycle %0d, abort at %0d", name,
-                                                             sram.ops[$].cycle, abort_at));
+    // DN_ABORT leaves the hub within four cycles of the write and the cluster stops within five
+    // cycles of its arrival, one more to the memory port.
+    if (sram.ops.size() != 0 && sram.ops[$].cycle >= env.run_start) begin
+      int cluster = num / MAX_MEMS;
+      int stages = env.stages_down(cluster);
+      longint unsigned arrival = abort_arrival(cluster);
+      env.check(arrival != 0, $sformatf("memory %s: operations in the run but no DN_ABORT reached cluster %0d", name,
+                                        cluster));
+      if (arrival != 0) begin
+        env.check(arrival <= abort_at + 4 + longint'(stages), $sformatf(
+                  "cluster %0d: DN_ABORT at its port in cycle %0d, abort write done in %0d, %0d stages", cluster,
+                  arrival, abort_at, stages));
+        env.check(sram.ops[$].cycle <= arrival + 5, $sformatf(
+                  "memory %s: operation at cycle %0d, DN_ABORT at the cluster in cycle %0d", name, sram.ops[$].cycle,
+                  arrival));
+      end
+      env.check(sram.ops[$].cycle <= abort_at + 9 + longint'(stages), $sformatf(
+                "memory %s: operation at cycle %0d, abort write done in %0d, %0d stages", name, sram.ops[$].cycle,
+                abort_at, stages));
+    end
     check_sections(num, out, 1);
     env.active[num] = out.start_state;
   endtask
 endclass
+
+// First DN_ABORT delivered to a cluster since the run started, 0 if none.
+function automatic longint unsigned abort_arrival_since(int cluster, longint unsigned since);
+  tb_message_t seen[$];
+  messages(down_log[cluster], seen);
+  foreach (seen[k]) if (seen[k].op == int'(DN_ABORT) && seen[k].cycle >= since) return seen[k].cycle;
+  return 0;
+endfunction
 
 // TEST TIME ON THE FIXED MIXES
 class test_test_time extends tb_test;
