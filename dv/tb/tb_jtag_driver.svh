@@ -97,13 +97,16 @@ class tb_jtag;
   endtask
 
   // PINS
-  // trst_n released with TCK low and TMS high, so the TAP stays in Test-Logic-Reset.
+  // The pins idle with trst_n low from time zero, which gives the TAP no reset edge in
+  // simulation. A fresh TRST pulse with TCK low starts every session from a real reset.
   task start_pins();
     @(negedge sys.clk);
     vif.tck = 1'b0;
     vif.tms = 1'b1;
     vif.tdi = 1'b0;
     vif.trst_n = 1'b1;
+    trst(4);
+    wait_clk(2 * half);
   endtask
 
   task trst(int clk_cycles);
@@ -329,11 +332,18 @@ class tb_jtag;
     sib_open = open_next;
   endtask
 
-  // Polls the open segments with the given masks until none is stale.
+  // Every scan with a SIB open writes that cluster's ENABLE again, and the copy after a write
+  // takes a few TCK cycles, so polls wait in Run-Test/Idle or they would always see STALE.
+  int net_gap = 24;  // TCK cycles between polling scans
+
+  // Writes the masks into the open segments, then polls with the same masks until no segment
+  // is stale. The first scan's capture comes before its own write, so it never counts.
   task net_fresh(bit [31:0] masks[MAX_CLUSTERS], output tb_segment_t seen[int], input int max_scans = 100);
     bit [MAX_CLUSTERS-1:0] sibs;
+    net_scan(sib_open, masks, seen, sibs);
     for (int n = 0; n < max_scans; n++) begin
       bit stale = 0;
+      idle(net_gap);
       net_scan(sib_open, masks, seen, sibs);
       foreach (seen[c]) stale |= seen[c].stale;
       if (!stale) return;

@@ -399,6 +399,7 @@ class test_tap_clk_reset extends tb_tap_test;
     jtag.net_fresh(masks, seen);
     env.pulse_reset(BLOCK_HUB, 0, 0, 5);
     for (int n = 0; n < 200 && !ready; n++) begin
+      jtag.idle(jtag.net_gap);
       jtag.net_scan(jtag.sib_open, masks, seen, sibs);
       ready = seen.exists(0) && !seen[0].stale && seen[0].status[0];
     end
@@ -518,6 +519,7 @@ endclass
 class test_tap_openocd extends tb_tap_test;
   string lines[$];  // "tj" lines of the log, in order
   int next_line;
+  int found;  // chain examinations that saw the IDCODE
 
   virtual task body();
     tb_bitbang server;
@@ -596,6 +598,7 @@ class test_tap_openocd extends tb_tap_test;
                           net_mask & present_mask(), expected_status(sib)));
     expect_line($sformatf("tj read 0x%04h 0x%08h error 0", REG_ENABLE + 16'(4 * sib), net_mask & present_mask()));
     expect_line($sformatf("tj idcode_trst 0x%08h", TAP_IDCODE));
+    env.check(found == 2, $sformatf("OpenOCD found the TAP %0d times, expected at init and after TRST", found));
     expect_line("tj end");
     env.check(next_line == lines.size(), $sformatf("%0d unexpected tj lines at the end", lines.size() - next_line));
 
@@ -609,6 +612,7 @@ class test_tap_openocd extends tb_tap_test;
   task read_log(string path);
     int fd = $fopen(path, "r");
     string line;
+    string key = $sformatf("tap/device found: 0x%08h", TAP_IDCODE);
     if (fd == 0) begin
       env.fail($sformatf("no OpenOCD log %s", path));
       return;
@@ -618,6 +622,8 @@ class test_tap_openocd extends tb_tap_test;
       while (line.len() > 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r"))
         line = line.substr(0, line.len() - 2);
       if (line.len() > 3 && line.substr(0, 2) == "tj ") lines.push_back(line);
+      for (int k = 0; k + key.len() <= line.len(); k++)
+        if (line.substr(k, k + key.len() - 1).tolower() == key) found++;
     end
     $fclose(fd);
   endtask

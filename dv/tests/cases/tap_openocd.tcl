@@ -66,10 +66,13 @@ proc tj_net_scan {open_now open_next mask} {
   return [drscan tj.tap {*}$fields]
 }
 
-# Scans with the SIB open until the segment is fresh, and prints what it holds.
+# Writes the mask through the open SIB, then scans until the segment is fresh and prints it.
+# The capture of the writing scan comes before its own write, so it is not used.
 proc tj_segment {sib mask} {
+  tj_net_scan $sib $sib $mask
   set stale 1
   for {set n 0} {$n < 100 && $stale} {incr n} {
+    runtest 24
     set out [tj_net_scan $sib $sib $mask]
     set enable [tj_number [lindex $out [expr {$sib + 1}]]]
     set status [tj_number [lindex $out [expr {$sib + 2}]]]
@@ -119,9 +122,11 @@ tj_segment $tj_sib $tj_net_mask
 tj_net_scan $tj_sib -1 $tj_net_mask
 tj_read [expr {0x0200 + 4 * $tj_sib}]
 
-# TRST selects IDCODE without an IR scan
-jtag_reset 1 0
-jtag_reset 0 0
+# TRST, then the chain examined again
+adapter assert trst
+adapter deassert trst
+jtag arp_init
+irscan tj.tap 0x1
 echo [format "tj idcode_trst 0x%08x" [tj_number [drscan tj.tap 32 0]]]
 echo "tj end"
 shutdown
