@@ -3,12 +3,14 @@
 
 import argparse
 import concurrent.futures
+import heapq
 import importlib.util
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -94,6 +96,60 @@ def run_test(build, bench, test, timeout=TEST_TIMEOUT):
     return f"{bench}/{name}", bool(passed), secs, log
 
 
+# JOB SLOTS
+PRIORITY_BUILD, PRIORITY_TEST, PRIORITY_CHECK, PRIORITY_MUTANT = range(4)
+
+
+def done_future(value):
+    future = concurrent.futures.Future()
+    future.set_result(value)
+    return future
+
+
+class Scheduler:
+    """Runs queued jobs in priority order on a fixed number of slots."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.queue = []
+        self.count = 0
+        self.stopping = False
+        self.cond = threading.Condition()
+        self.workers = [threading.Thread(target=self.work, daemon=True) for _ in range(slots)]
+        for worker in self.workers:
+            worker.start()
+
+    def submit(self, priority, size, function, *args):
+        future = concurrent.futures.Future()
+        with self.cond:
+            self.count += 1
+            heapq.heappush(self.queue, (priority, self.count, min(size, self.slots), future, function, args))
+            self.cond.notify_all()
+        return future
+
+    def work(self):
+        while True:
+            with self.cond:
+                self.cond.wait_for(lambda: self.stopping or (self.queue and self.queue[0][2] <= self.free))
+                if not self.queue:
+                    return
+                _, _, size, future, function, args = heapq.heappop(self.queue)
+                self.free -= size
+            try:
+                future.set_result(function(*args))
+            except Exception as error:  # reported with the job's result
+                future.set_exception(error)
+            with self.cond:
+                self.free += size
+                self.cond.notify_all()
+
+    def shutdown(self):
+        with self.cond:
+            self.stopping = True
+            self.cond.notify_all()
+
+
 def make_check(target, build):
     log = build / f"{target}.log"
     code, secs = run(["make", "--no-print-directory", f"BUILD={build}", target], log, BUILD_TIMEOUT)
@@ -118,58 +174,69 @@ def main():
     known = {entry[0]: " ".join(entry[1:]) for entry in read_list(KNOWN)} if KNOWN.exists() else {}
     results = []
 
-    # LINT AND ELABORATION
+    # Every job takes one slot per thread it runs: two for a build or a mutant, one for a test or
+    # a lint or elaboration check. Builds go first, then the tests of finished builds, so the
+    # longest chains start early.
+    pool = Scheduler(max(1, args.jobs))
+    threads = min(2, args.jobs)
     checks = []
     if args.lint:
         checks += ["lint-min", "lint-full", "lint-cluster", "lint-collar", "lint-pipe"]
     if args.elab:
         checks += ["elab-min", "elab-full", "elab-cluster", "elab-collar"]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for target, ok, secs, log in pool.map(lambda t: make_check(t, build), checks):
-            results.append((target, ok, secs, log))
+    check_jobs = [pool.submit(PRIORITY_CHECK, 1, make_check, target, build) for target in checks]
 
-    # SIMULATION
+    selected = []
     if args.tests:
         selected = [b for b in benches(args.suite) if re.search(args.filter, b[0])]
         if args.only:
             bench, test = args.only.split("/", 1)
             selected = [(*b[:4], [t for t in b[4] if t[0] == test]) for b in selected if b[0] == bench]
-        # two threads per build, one build per pair of jobs
-        threads = min(2, args.jobs)
-        built = {}
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-            jobs = [pool.submit(compile_bench, build, name, files, top, extra, threads)
-                    for name, files, top, extra, _ in selected]
-            for job in jobs:
-                name, ok, secs = job.result()
-                built[name] = ok
-                print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
-        runs = []
-        for name, _, _, _, tests in selected:
-            if not built[name]:
-                results += [(f"{name}/{t[0]}", False, 0.0, build / name / "compile.log") for t in tests]
-                continue
-            runs += [(name, t) for t in tests]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            for result in pool.map(lambda r: run_test(build, *r, args.timeout), runs):
-                results.append(result)
+    test_jobs = {}
+    lock = threading.Lock()
 
-    # MUTANTS
+    def built(job, name, tests):
+        bench, ok, secs = job.result()
+        print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+        with lock:
+            for test in tests:
+                if ok:
+                    test_jobs[(name, test[0])] = pool.submit(PRIORITY_TEST, 1, run_test, build, name, test, args.timeout)
+                else:
+                    test_jobs[(name, test[0])] = done_future((f"{name}/{test[0]}", False, 0.0,
+                                                              build / name / "compile.log"))
+
+    compile_jobs = []
+    for name, files, top, extra, tests in selected:
+        job = pool.submit(PRIORITY_BUILD, threads, compile_bench, build, name, files, top, extra, threads)
+        job.add_done_callback(lambda j, n=name, t=tests: built(j, n, t))
+        compile_jobs.append(job)
+
+    mutant_jobs = []
     if args.mutants:
         spec = importlib.util.spec_from_file_location("mutants", ROOT / "dv" / "mutants" / "run.py")
         mutants = importlib.util.module_from_spec(spec)
         spec.loader.exec_module(mutants)
-        rows = mutants.load_rows()
         waived_file = ROOT / "dv" / "mutants" / "waived.list"
         waived = {entry[0]: " ".join(entry[1:]) for entry in read_list(waived_file)} if waived_file.exists() else {}
-        threads = 2
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // threads)) as pool:
-            for row, outcome in pool.map(lambda r: mutants.run_row(r, build / "mutants", threads), rows):
-                log = build / "mutants" / row["id"] / "run.log"
-                ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
-                note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
-                print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}", flush=True)
-                results.append((f"mutant/{row['id']}", ok, 0.0, log))
+        for row in mutants.load_rows():
+            mutant_jobs.append(pool.submit(PRIORITY_MUTANT, 2, mutants.run_row, row, build / "mutants", 2))
+
+    for job in compile_jobs:
+        job.result()
+    for job in check_jobs:
+        results.append(job.result())
+    for name, _, _, _, tests in selected:
+        for test in tests:
+            results.append(test_jobs[(name, test[0])].result())
+    for job in mutant_jobs:
+        row, outcome = job.result()
+        log = build / "mutants" / row["id"] / "run.log"
+        ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+        note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
+        print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}", flush=True)
+        results.append((f"mutant/{row['id']}", ok, 0.0, log))
+    pool.shutdown()
 
     # SUMMARY
     passed = failed = unexpected = 0
