@@ -44,6 +44,7 @@ module tj_fuse_write
     W_CMP_READ,
     W_CMP_WAIT,
     W_CMP_COUNT,
+    W_CMP_ADD,
     W_NEXT,
     W_HDR_READ0,
     W_HDR_WAIT0,
@@ -98,6 +99,7 @@ module tj_fuse_write
   logic         [            31:0] word_err_q;  // refused bits of the open word, already counted
   logic         [             6:0] cmp_word_q;
   logic         [            31:0] errors_q;
+  logic         [             5:0] error_ones_q;
   logic         [            31:0] header_low_q;
   logic         [            31:0] header_high_q;
   logic                            header_done_q;
@@ -131,7 +133,7 @@ module tj_fuse_write
   // A pass whose chains changed or lost their marker gets the complement, so it
   // can never be valid.
   assign crc_final = chain_ok_i && !mismatch_q ? crc_q : ~crc_q;
-  assign err_count_sum = (ERR_COUNT_W + 1)'(err_count_q) + (ERR_COUNT_W + 1)'(ones_of(errors_q));
+  assign err_count_sum = (ERR_COUNT_W + 1)'(err_count_q) + (ERR_COUNT_W + 1)'(error_ones_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,6 +154,7 @@ module tj_fuse_write
       word_err_q       <= '0;
       cmp_word_q       <= '0;
       errors_q         <= '0;
+      error_ones_q     <= '0;
       header_low_q     <= '0;
       header_high_q    <= '0;
       header_done_q    <= 1'b0;
@@ -247,8 +250,11 @@ module tj_fuse_write
           end
         end
 
+        // The count of bad bits is added one cycle later, to keep the
+        // population count and the adder in separate cycles.
         W_CMP_COUNT: begin
-          err_count_q <= err_count_sum[ERR_COUNT_W] ? '1 : err_count_sum[ERR_COUNT_W-1:0];
+          error_ones_q <= ones_of(errors_q);
+          state_q      <= W_CMP_ADD;
           if (errors_q != '0) begin
             bit_error_q <= 1'b1;
             if (!err_addr_valid_q) begin
@@ -259,6 +265,10 @@ module tj_fuse_write
           word_data_q <= '0;
           word_mask_q <= '0;
           word_err_q  <= '0;
+        end
+
+        W_CMP_ADD: begin
+          err_count_q <= err_count_sum[ERR_COUNT_W] ? '1 : err_count_sum[ERR_COUNT_W-1:0];
           state_q     <= stop_q ? W_DONE : item_end_q ? W_NEXT : W_BIT;
         end
 
