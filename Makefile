@@ -108,7 +108,7 @@ model:
 	  echo "model $$name"; \
 	  rumur --threads 2 --output $(BUILD)/model/$$name.c $$source; \
 	  $(CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  /usr/bin/time -f "model $$name: %e s, %M kB" $(BUILD)/model/$$name; \
+	  start=$$(date +%s); $(BUILD)/model/$$name; echo "model $$name: $$(( $$(date +%s) - start )) s"; \
 	done
 
 # SYNTHESIS (outside CI)
