@@ -18,9 +18,9 @@ module tb_boot;
   endfunction
 
   logic clk;
-  bit finished[3];
-  int errors[3];
-  int checks[3];
+  bit   finished[3];
+  int   errors  [3];
+  int   checks  [3];
 
   tb_boot_bench #(
       .LABEL     ("small"),
@@ -88,9 +88,9 @@ module tb_boot;
       $display("TEST PASSED: %s", name);
       $finish;
     end else begin
-      $display("TEST FAILED: %s (%s)", name, total_errors == 0 ? "no checks ran" :
-               bench_small.first_error != "" ? bench_small.first_error : bench_tiny.first_error != "" ? bench_tiny.first_error :
-               bench_full.first_error);
+      $display(
+          "TEST FAILED: %s (%s)", name,
+          total_errors == 0 ? "no checks ran" : bench_small.first_error != "" ? bench_small.first_error : bench_tiny.first_error != "" ? bench_tiny.first_error : bench_full.first_error);
       $fatal(1, "failed");
     end
   end

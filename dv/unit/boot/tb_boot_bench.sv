@@ -116,7 +116,7 @@ module tb_boot_bench
   assign fuse_busy = fuse_wait != 0 || fuse_hold;
 
   always @(posedge clk) begin
-    fuse_ack <= 1'b0;
+    fuse_ack  <= 1'b0;
     fuse_hold <= fuse_stall_pct != 0 && $urandom_range(0, 99) < fuse_stall_pct;
     if (!rst_n) begin
       fuse_wait <= 0;
@@ -184,8 +184,8 @@ module tb_boot_bench
       for (int c = 0; c < clusters; c++) begin
         ready_wait[c] <= ready_delay[c];
         link_ready[c] <= 1'b0;
-        cmd_wait[c] <= 0;
-        cmd_busy[c] <= 1'b0;
+        cmd_wait[c]   <= 0;
+        cmd_busy[c]   <= 1'b0;
         chain_open[c] = 1'b0;
       end
     end else begin
@@ -196,7 +196,9 @@ module tb_boot_bench
           int slot = slot_at(c, shifts[c]);
           if (lockstep_slot == -2) lockstep_slot = slot;
           else if (slot != lockstep_slot)
-            fail($sformatf("cluster %0d shifts slot %0d while another shifts slot %0d", c, slot, lockstep_slot));
+            fail($sformatf(
+                 "cluster %0d shifts slot %0d while another shifts slot %0d", c, slot, lockstep_slot
+                 ));
         end
       end
 
@@ -238,10 +240,13 @@ module tb_boot_bench
         // commands
         if (cmd_req[c]) begin
           if (cmd_busy[c]) fail($sformatf("cluster %0d: command while busy", c));
-          if (!link_ready[c] && !lost[c]) fail($sformatf("cluster %0d: command before the link was ready", c));
+          if (!link_ready[c] && !lost[c])
+            fail($sformatf("cluster %0d: command before the link was ready", c));
           if (cmd[c] == LCH_OPEN && int'(cmd_length[c]) != expected_len[c])
-            fail($sformatf("cluster %0d: OPEN length %0d, expected %0d", c, cmd_length[c], expected_len[c]));
-          if (!(cmd[c] inside {LCH_OPEN, LCH_UPDATE})) fail($sformatf("cluster %0d: command %0d", c, cmd[c]));
+            fail($sformatf(
+                 "cluster %0d: OPEN length %0d, expected %0d", c, cmd_length[c], expected_len[c]));
+          if (!(cmd[c] inside {LCH_OPEN, LCH_UPDATE}))
+            fail($sformatf("cluster %0d: command %0d", c, cmd[c]));
           cmd_q[c] <= cmd[c];
           if (cmd[c] == LCH_OPEN) open_len[c] <= int'(cmd_length[c]);
           cmd_wait[c] <= link_ready[c] ? round_trip[c] : 1;
@@ -249,7 +254,7 @@ module tb_boot_bench
         end else if (cmd_wait[c] == 1) begin
           cmd_wait[c] <= 0;
           cmd_busy[c] <= 1'b0;
-          cmd_ack[c] <= 1'b1;
+          cmd_ack[c]  <= 1'b1;
           if (!link_ready[c]) begin
             cmd_refused[c] <= 1'b1;
           end else if (cmd_q[c] == LCH_OPEN) begin
@@ -262,10 +267,10 @@ module tb_boot_bench
             if (shifts[c] == open_len[c] + MARKER_W && last_out[c] == CHAIN_MARKER) begin
               cmd_marker_ok[c] <= 1'b1;
               marker_ok[c] = 1'b1;
-              updated[c] = 1'b1;
+              updated[c]   = 1'b1;
             end else if (!broken[c] && phys_len[c] == expected_len[c]) begin
-              $display("%s cluster %0d: %0d shifts for length %0d, last 16 out 0x%04h", LABEL, c, shifts[c],
-                       open_len[c], last_out[c]);
+              $display("%s cluster %0d: %0d shifts for length %0d, last 16 out 0x%04h", LABEL, c,
+                       shifts[c], open_len[c], last_out[c]);
             end
           end
         end else if (cmd_wait[c] != 0) begin
@@ -295,7 +300,7 @@ module tb_boot_bench
     if (!rst_n) begin
       since_reset <= 0;
       first_shift <= -1;
-      last_shift <= -1;
+      last_shift  <= -1;
     end else begin
       since_reset <= since_reset + 1;
       if (shift != '0) begin
@@ -331,12 +336,19 @@ module tb_boot_bench
     do begin
       r.cluster = $urandom_range(0, N_CLUSTERS - 1);
       r.mem = $urandom_range(0, N_MEMS - 1);
-    end while (layout.spare_rows(r.cluster, r.mem) + layout.spare_cols(r.cluster, r.mem) == 0 && $urandom_range(0, 9) != 0);
-    r.col = layout.spare_cols(r.cluster, r.mem) != 0
-        && (layout.spare_rows(r.cluster, r.mem) == 0 || $urandom_range(0, 2) == 0);
-    r.spare = r.col ? $urandom_range(0, layout.spare_cols(r.cluster, r.mem) - 1) :
-        $urandom_range(0, layout.spare_rows(r.cluster, r.mem) > 0 ? layout.spare_rows(r.cluster, r.mem) - 1 : 3);
-    r.addr = r.col ? $urandom_range(0, 143) : $urandom_range(0, (1 << layout.row_bits(r.cluster, r.mem)) - 1);
+    end while (layout.spare_rows(
+        r.cluster, r.mem
+    ) + layout.spare_cols(
+        r.cluster, r.mem
+    ) == 0 && $urandom_range(
+        0, 9
+    ) != 0);
+    r.col = layout.spare_cols(r.cluster, r.mem) != 0 &&
+        (layout.spare_rows(r.cluster, r.mem) == 0 || $urandom_range(0, 2) == 0);
+    r.spare = r.col ? $urandom_range(0, layout.spare_cols(r.cluster, r.mem) - 1) : $urandom_range(
+        0, layout.spare_rows(r.cluster, r.mem) > 0 ? layout.spare_rows(r.cluster, r.mem) - 1 : 3);
+    r.addr = r.col ? $urandom_range(0, 143) :
+        $urandom_range(0, (1 << layout.row_bits(r.cluster, r.mem)) - 1);
     return r;
   endfunction
 
@@ -344,11 +356,13 @@ module tb_boot_bench
   // spare index past the type's count.
   function automatic boot_record_t stray_record();
     boot_record_t r = random_record();
-    case ($urandom_range(0, 2))
+    case ($urandom_range(
+        0, 2
+    ))
       0: if (N_MEMS < MAX_MEMS) r.mem = $urandom_range(N_MEMS, MAX_MEMS - 1);
       1: if (N_CLUSTERS < MAX_CLUSTERS) r.cluster = $urandom_range(N_CLUSTERS, MAX_CLUSTERS - 1);
       default: begin
-        r.col = 1'b0;
+        r.col   = 1'b0;
         r.spare = 3;
       end
     endcase
@@ -365,8 +379,10 @@ module tb_boot_bench
       int tries = 0;
       do begin
         int from = plans.size() == 0 ? 0 : $urandom_range(0, plans.size() - 1);
-        if (reuse && plans.size() != 0 && plans[from].records.size() != 0 && $urandom_range(0, 2) == 0) begin
-          r = plans[from].records[$urandom_range(0, plans[from].records.size() - 1)];
+        if (reuse && plans.size() != 0 && plans[from].records.size() != 0 && $urandom_range(
+                0, 2
+            ) == 0) begin
+          r = plans[from].records[$urandom_range(0, plans[from].records.size()-1)];
           if (r.col) r.addr = $urandom_range(0, 143);
           else r.addr = $urandom_range(0, 2047);
         end else begin
@@ -374,7 +390,9 @@ module tb_boot_bench
         end
         name = $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
         tries++;
-      end while (taken.exists(name) && tries < 50);
+      end while (taken.exists(
+          name
+      ) && tries < 50);
       if (taken.exists(name)) continue;
       taken[name] = 1'b1;
       plan.records.push_back(r);
@@ -392,11 +410,11 @@ module tb_boot_bench
     records_total = 0;
     foreach (expect_state[c, m]) begin
       for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
-        expect_state[c][m].row_en[i] = 1'b0;
+        expect_state[c][m].row_en[i]   = 1'b0;
         expect_state[c][m].row_addr[i] = 0;
       end
       for (int j = 0; j < MAX_SPARE_COLS; j++) begin
-        expect_state[c][m].col_en[j] = 1'b0;
+        expect_state[c][m].col_en[j]  = 1'b0;
         expect_state[c][m].col_bit[j] = 0;
       end
     end
@@ -413,11 +431,12 @@ module tb_boot_bench
         if (!layout.loadable(r)) continue;
         expect_applied++;
         if (r.col) begin
-          expect_state[r.cluster][r.mem].col_en[r.spare] = 1'b1;
+          expect_state[r.cluster][r.mem].col_en[r.spare]  = 1'b1;
           expect_state[r.cluster][r.mem].col_bit[r.spare] = r.addr & 8'hFF;
         end else begin
           expect_state[r.cluster][r.mem].row_en[r.spare] = 1'b1;
-          expect_state[r.cluster][r.mem].row_addr[r.spare] = r.addr & ((1 << layout.row_bits(r.cluster, r.mem)) - 1);
+          expect_state[r.cluster][r.mem].row_addr[r.spare] = r.addr &
+              ((1 << layout.row_bits(r.cluster, r.mem)) - 1);
         end
       end
     end
@@ -443,10 +462,10 @@ module tb_boot_bench
       releases[c] = 0;
       cluster_reset(c);
     end
-    crc_errors = 0;
+    crc_errors   = 0;
     chain_errors = 0;
     other_errors = 0;
-    fuse_count = 0;
+    fuse_count   = 0;
 
     @(negedge clk) rst_n = 1'b0;
     repeat ($urandom_range(2, 6)) @(negedge clk);
@@ -458,12 +477,12 @@ module tb_boot_bench
       repeat (reset_at) @(negedge clk);
       rst_n = 1'b0;
       repeat (reset_len) @(negedge clk);
-      crc_errors = 0;
+      crc_errors   = 0;
       chain_errors = 0;
       other_errors = 0;
       for (int c = 0; c < clusters; c++) begin
-        releases[c] = 0;
-        updated[c] = 1'b0;
+        releases[c]  = 0;
+        updated[c]   = 1'b0;
         marker_ok[c] = 1'b0;
       end
       rst_n = 1'b1;
@@ -488,16 +507,18 @@ module tb_boot_bench
     bit [31:0] chain_err = status[63:32];
     check(!busy && done, "busy or done wrong after boot");
     check(boot_status[0] == 1'b0 && boot_status[1] == 1'b1, "BOOT_STATUS busy or done");
-    check(int'(boot_status[6:4]) == expect_found,
-          $sformatf("passes found %0d, expected %0d", boot_status[6:4], expect_found));
-    check(int'(boot_status[10:8]) == expect_bad,
-          $sformatf("bad passes %0d, expected %0d", boot_status[10:8], expect_bad));
+    check(int'(boot_status[6:4]) == expect_found, $sformatf(
+          "passes found %0d, expected %0d", boot_status[6:4], expect_found));
+    check(int'(boot_status[10:8]) == expect_bad, $sformatf(
+          "bad passes %0d, expected %0d", boot_status[10:8], expect_bad));
     check(boot_status[2] == (expect_bad != 0), "bad CRC flag");
-    check(int'(boot_status[31:16]) == expect_applied,
-          $sformatf("records applied %0d, expected %0d", boot_status[31:16], expect_applied));
+    check(int'(boot_status[31:16]) == expect_applied, $sformatf(
+          "records applied %0d, expected %0d", boot_status[31:16], expect_applied));
     check(boot_status[3] == (expect_fail != '0), "chain error flag");
-    check(chain_err == 32'(expect_fail), $sformatf("BOOT_CHAIN_ERR 0x%0h, expected 0x%0h", chain_err, expect_fail));
-    check((crc_errors != 0) == (expect_bad != 0), $sformatf("%0d ERR_FUSE_CRC for %0d bad passes", crc_errors, expect_bad));
+    check(chain_err == 32'(expect_fail), $sformatf(
+          "BOOT_CHAIN_ERR 0x%0h, expected 0x%0h", chain_err, expect_fail));
+    check((crc_errors != 0) == (expect_bad != 0), $sformatf(
+          "%0d ERR_FUSE_CRC for %0d bad passes", crc_errors, expect_bad));
     check((chain_errors != 0) == (expect_fail != '0), $sformatf("%0d ERR_CHAIN", chain_errors));
     check(other_errors == 0, "unexpected error code");
     for (int c = 0; c < clusters; c++) begin
@@ -511,9 +532,12 @@ module tb_boot_bench
         check(releases[c] == 1, $sformatf("cluster %0d released %0d times", c, releases[c]));
         layout.chain_bits(c, expect_state, want);
         if (want.size() != chain_q[c].size()) begin
-          fail($sformatf("cluster %0d chain holds %0d bits, expected %0d", c, chain_q[c].size(), want.size()));
+          fail($sformatf(
+               "cluster %0d chain holds %0d bits, expected %0d", c, chain_q[c].size(), want.size()
+               ));
         end else begin
-          for (int k = 0; k < want.size(); k++) if (want[k] != chain_q[c][k] && where == "") where = $sformatf("bit %0d", k);
+          for (int k = 0; k < want.size(); k++)
+          if (want[k] != chain_q[c][k] && where == "") where = $sformatf("bit %0d", k);
           check(where == "", $sformatf("cluster %0d chain differs at %s", c, where));
         end
       end
@@ -550,7 +574,8 @@ module tb_boot_bench
     overlong = $urandom_range(0, 5) == 0;
     for (int p = 0; p < passes; p++) begin
       int count = $urandom_range(1, max_records);
-      if (fuse_image::pass_bits(count) > FUSE_BITS / MAX_PASSES) count = (FUSE_BITS / MAX_PASSES - 48) / RECORD_BITS;
+      if (fuse_image::pass_bits(count) > FUSE_BITS / MAX_PASSES)
+        count = (FUSE_BITS / MAX_PASSES - 48) / RECORD_BITS;
       plan_pass(count, strays, $urandom_range(0, 4) == 0, 1'b1);
     end
   endfunction
@@ -584,7 +609,7 @@ module tb_boot_bench
       default: begin
         // The cluster resets in mid-load, so its chain is closed and cannot
         // be updated.
-        lose_at[victim] = $urandom_range(1, layout.chain_len(victim) + MARKER_W - 1);
+        lose_at[victim]  = $urandom_range(1, layout.chain_len(victim) + MARKER_W - 1);
         lose_for[victim] = $urandom_range(40, 120);
       end
     endcase
@@ -593,10 +618,10 @@ module tb_boot_bench
   function automatic void setup_reset();
     layout.random_types();
     random_links();
-    fuse_latency = 4;
+    fuse_latency   = 4;
     fuse_stall_pct = 0;
     random_plan(25, 1'b0);
-    reset_at = $urandom_range(0, 60 + 5 * 128 + layout.shift_cycles());
+    reset_at  = $urandom_range(0, 60 + 5 * 128 + layout.shift_cycles());
     reset_len = $urandom_range(1, 10);
   endfunction
 
@@ -617,14 +642,19 @@ module tb_boot_bench
         pass_plan_t plan;
         plan.flip = -1;
         for (int c = 0; c < clusters; c++)
-          for (int m = 0; m < N_MEMS; m++) begin
-            for (int i = 0; i < layout.spare_rows(c, m); i++)
-              plan.records.push_back('{cluster: c, mem: m, col: 0, spare: i, addr: $urandom_range(0, 2047)});
-            for (int j = 0; j < layout.spare_cols(c, m); j++)
-              plan.records.push_back('{cluster: c, mem: m, col: 1, spare: j, addr: $urandom_range(0, 143)});
-          end
+        for (int m = 0; m < N_MEMS; m++) begin
+          for (int i = 0; i < layout.spare_rows(c, m); i++)
+          plan.records.push_back('{cluster: c, mem: m, col: 0, spare: i,
+                                 addr: $urandom_range(0, 2047)});
+          for (int j = 0; j < layout.spare_cols(c, m); j++)
+          plan.records.push_back('{cluster: c, mem: m, col: 1, spare: j,
+                                 addr: $urandom_range(0, 143)});
+        end
         sort_records(plan.records, N_MEMS);
-        while (fuse_image::pass_bits(plan.records.size()) > FUSE_BITS / 2) void'(plan.records.pop_back());
+        while (fuse_image::pass_bits(
+            plan.records.size()
+        ) > FUSE_BITS / 2)
+        void'(plan.records.pop_back());
         // A pass without records is never written.
         if (plan.records.size() != 0) begin
           plans.push_back(plan);
@@ -678,7 +708,9 @@ module tb_boot_bench
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("cases=%d", cases)) cases = 40;
 
-    case ({LABEL, ":", name})
+    case ({
+      LABEL, ":", name
+    })
       "small:random", "small:faults", "small:reset": ;
       "tiny:random", "tiny:faults", "tiny:reset": cases = cases / 2;
       "full:random", "full:reset": cases = cases / 10 + 1;
@@ -696,35 +728,47 @@ module tb_boot_bench
           setup_faults(n);
           faulty[victim] = 1'b1;
         end
-        "reset": setup_reset();
-        "edges": setup_edges(n);
-        "dense": setup_dense();
-        default: setup_budget();
+        "reset":  setup_reset();
+        "edges":  setup_edges(n);
+        "dense":  setup_dense();
+        default:  setup_budget();
       endcase
       build_expectation();
       run_boot();
       check_boot(faulty);
       if (name == "faults" && n % 4 == 3) check(lost[victim], "cluster reset did not happen");
       if (name == "dense") begin
-        $display("%s dense: %0d records in %0d passes, %0d fuse reads, %0d shift cycles, repair-done after %0d cycles",
-                 LABEL, records_total, plans.size(), fuse_count, layout.shift_cycles(), boot_cycles);
-        $display("%s dense: first shift in cycle %0d, last in cycle %0d", LABEL, first_shift, last_shift);
+        $display(
+            "%s dense: %0d records in %0d passes, %0d fuse reads, %0d shift cycles, repair-done after %0d cycles",
+            LABEL, records_total, plans.size(), fuse_count, layout.shift_cycles(), boot_cycles);
+        $display("%s dense: first shift in cycle %0d, last in cycle %0d", LABEL, first_shift,
+                 last_shift);
       end
       if (name == "budget") begin
         check(records_total == 150, $sformatf("%0d records in the budget image", records_total));
-        check(boot_cycles <= budget_cycles, $sformatf("repair-done after %0d cycles, budget %0d", boot_cycles,
-                                                      budget_cycles));
-        $display("%s budget: %0d memories, %0d records in %0d passes, %0d fuse bits, repair-done after %0d cycles",
-                 LABEL, N_CLUSTERS * N_MEMS, records_total, plans.size(), image.next_free, boot_cycles);
+        check(boot_cycles <= budget_cycles, $sformatf(
+              "repair-done after %0d cycles, budget %0d", boot_cycles, budget_cycles));
+        $display(
+            "%s budget: %0d memories, %0d records in %0d passes, %0d fuse bits, repair-done after %0d cycles",
+            LABEL, N_CLUSTERS * N_MEMS, records_total, plans.size(), image.next_free, boot_cycles);
         $display("%s budget: %0d fuse reads, %0d shift cycles on every chain", LABEL, fuse_count,
                  layout.shift_cycles());
-        $display("%s budget: first shift in cycle %0d, last in cycle %0d (%0d cycles spent in shifting)", LABEL,
-                 first_shift, last_shift, last_shift - first_shift + 1);
+        $display(
+            "%s budget: first shift in cycle %0d, last in cycle %0d (%0d cycles spent in shifting)",
+            LABEL, first_shift, last_shift, last_shift - first_shift + 1);
       end
     end
 
-    if (runs != 0) $display("%s %s: %0d boots, longest %0d cycles, %0d checks, %0d errors", LABEL, name, runs,
-                            worst_cycles, checks, errors);
+    if (runs != 0)
+      $display(
+          "%s %s: %0d boots, longest %0d cycles, %0d checks, %0d errors",
+          LABEL,
+          name,
+          runs,
+          worst_cycles,
+          checks,
+          errors
+      );
     finished = 1'b1;
   end
 

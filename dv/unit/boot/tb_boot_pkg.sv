@@ -57,7 +57,13 @@ package tb_boot_pkg;
 
     // Rs(1 + rb) + 9 Cs, or the one-bit pad of a memory without spares
     function int seg_len(int cluster, int mem);
-      int length = spare_rows(cluster, mem) * (1 + row_bits(cluster, mem)) + spare_cols(cluster, mem) * 9;
+      int length = spare_rows(
+          cluster, mem
+      ) * (1 + row_bits(
+          cluster, mem
+      )) + spare_cols(
+          cluster, mem
+      ) * 9;
       return length == 0 ? 1 : length;
     endfunction
 
@@ -71,7 +77,8 @@ package tb_boot_pkg;
       int total = 16;
       for (int slot = 0; slot < mems; slot++) begin
         int longest = 0;
-        for (int c = 0; c < clusters; c++) if (seg_len(c, mems - 1 - slot) > longest) longest = seg_len(c, mems - 1 - slot);
+        for (int c = 0; c < clusters; c++)
+        if (seg_len(c, mems - 1 - slot) > longest) longest = seg_len(c, mems - 1 - slot);
         total += longest;
       end
       return total;
@@ -127,9 +134,11 @@ package tb_boot_pkg;
     endfunction
 
     // Chain contents in out-stream order: slot 0 first.
-    function void chain_bits(int cluster, mem_state_t states[MAX_CLUSTERS][MAX_MEMS], ref bit bits[$]);
+    function void chain_bits(int cluster, mem_state_t states[MAX_CLUSTERS][MAX_MEMS],
+                             ref bit bits[$]);
       bits.delete();
-      for (int slot = 0; slot < mems; slot++) segment_bits(cluster, mems - 1 - slot, states[cluster][mems-1-slot], bits);
+      for (int slot = 0; slot < mems; slot++)
+      segment_bits(cluster, mems - 1 - slot, states[cluster][mems-1-slot], bits);
     endfunction
 
     function bit present(boot_record_t r);
@@ -138,7 +147,11 @@ package tb_boot_pkg;
 
     function bit loadable(boot_record_t r);
       if (!present(r)) return 0;
-      return r.col ? r.spare < spare_cols(r.cluster, r.mem) : r.spare < spare_rows(r.cluster, r.mem);
+      return r.col ? r.spare < spare_cols(
+          r.cluster, r.mem
+      ) : r.spare < spare_rows(
+          r.cluster, r.mem
+      );
     endfunction
   endclass
 
