@@ -6,7 +6,6 @@ package tb_tests_pkg;
   import tb_cfg_pkg::*;
   import tb_env_pkg::*;
   import tb_link_pkg::*;
-  import tb_link_pkg::*;
 
 `include "tb_test_base.svh"
 `include "tb_tests_fuse.svh"
@@ -20,6 +19,7 @@ package tb_tests_pkg;
 `include "tb_jtag_bitbang.svh"
 `include "tb_tests_tap.svh"
 `include "tb_tests_diag.svh"
+`include "tb_tests_link.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -118,6 +118,38 @@ package tb_tests_pkg;
           test_launch_order t = new();
           test = t;
         end
+        "power_check": begin
+          test_power_check t = new();
+          test = t;
+        end
+        "link_resets": begin
+          test_link_resets t = new();
+          test = t;
+        end
+        "link_double_hub_reset": begin
+          test_link_double_hub_reset t = new();
+          test = t;
+        end
+        "link_chain_reset": begin
+          test_link_chain_reset t = new();
+          test = t;
+        end
+        "link_chain_pad": begin
+          test_link_chain_pad t = new();
+          test = t;
+        end
+        "link_program": begin
+          test_link_program t = new();
+          test = t;
+        end
+        "link_faults": begin
+          test_link_faults t = new();
+          test = t;
+        end
+        "link_cut_launch": begin
+          test_link_cut_launch t = new();
+          test = t;
+        end
         "boot_accept": begin
           test_boot_accept t = new();
           test = t;
@@ -212,6 +244,10 @@ package tb_tests_pkg;
         end
         "diag_clear": begin
           test_diag_clear t = new();
+          test = t;
+        end
+        "diag_live": begin
+          test_diag_live t = new();
           test = t;
         end
         default: test = null;
