@@ -31,15 +31,19 @@ package tb_fuse_pkg;
   bit pulse_active;
 
   // PROTOCOL ERRORS
+  // A violation stops the simulation, so no test can pass over one. The unit bench clears
+  // stop_on_error to count the violations it provokes.
   int errors;
   string first_error;
   string error_log[$];
+  bit stop_on_error = 1;
 
   function automatic void protocol_error(string text);
     if (errors == 0) first_error = text;
     errors++;
     if (error_log.size() < 20) error_log.push_back(text);
-    $display("[%0d] FUSE MODEL: %s", tb_sram_pkg::cycle, text);
+    if (stop_on_error) $error("[%0d] fuse model: %s", tb_sram_pkg::cycle, text);
+    else $display("[%0d] FUSE MODEL: %s", tb_sram_pkg::cycle, text);
   endfunction
 
   // ACCESS FROM TESTS

@@ -69,10 +69,15 @@ class tb_fuse_test extends tb_test;
     env.fail($sformatf("repair_done not raised within %0d cycles of reset release", limit));
   endtask
 
-  task boot(output bit done, input int limit = 4 * BOOT_LIMIT, input int reset_cycles = 4);
+  // With probe set, a read in the first cycles after the release must find the loader busy.
+  task boot(output bit done, input int limit = 4 * BOOT_LIMIT, input int reset_cycles = 4, input bit probe = 0);
     bit [31:0] word;
     tb_fuse_pkg::clear_logs();
     reset_pulse(reset_cycles);
+    if (probe) begin
+      env.apb.read(REG_BOOT_STATUS, word);
+      env.check(word[0] && !word[1], $sformatf("BOOT_STATUS 0x%08h just after reset release, expected busy", word));
+    end
     wait_repair_done(limit, done);
     if (!done) return;
     env.apb.read(REG_BOOT_STATUS, word);
@@ -394,7 +399,7 @@ class test_boot_accept extends tb_fuse_test;
     preset(store.image);
     env.check(store.valid_passes() == 4, $sformatf("%0d valid passes prepared", store.valid_passes()));
 
-    boot(done);
+    boot(done, 4 * BOOT_LIMIT, 4, 1);
     if (!done) return;
     $display("[%0d] boot_accept: %0d clusters of %0d memories, %0d records, stages %0d/%0d: repair_done at %0d cycles",
              cycle, N_CLUSTERS, N_MEMS, store.valid_records(), dn, up, boot_cycles);
@@ -450,6 +455,57 @@ class test_boot_reset extends tb_fuse_test;
       check_boot_status();
       check_registers(merged, $sformatf("reboot after a reset at cycle %0d of the boot", at), '{k % N_CLUSTERS});
     end
+
+    hub_reset(reference_cycles / 2, merged);
+    cluster_reset(reference_cycles * 6 / 10, merged);
+  endtask
+
+  // The hub alone is reset halfway through a boot, which starts again after it.
+  task hub_reset(int at, repair_state_t merged[int]);
+    bit done;
+    reset_pulse();
+    env.idle(at);
+    env.pulse_reset(BLOCK_HUB, 0, 0, 3);
+    wait (env.sys.repair_done !== 1'b1);
+    env.idle(4);
+    release_cycle = cycle;
+    wait_repair_done(4 * BOOT_LIMIT, done);
+    if (!done) return;
+    restore_setup();
+    $display("[%0d] boot_reset: hub reset %0d cycles into the boot, boot done %0d cycles after it", cycle, at,
+             boot_cycles);
+    check_boot_status();
+    check_registers(merged, "boot after a hub reset", '{0});
+  endtask
+
+  // One cluster alone is reset while the chains shift. Its link restarts, so it fails the boot
+  // and keeps no repairs, and the others load. The link restart is recorded first.
+  task cluster_reset(int at, repair_state_t merged[int]);
+    bit done;
+    bit [31:0] word;
+    int target = N_CLUSTERS - 1;
+    repair_state_t expected[int] = merged;
+    reset_pulse();
+    env.pulse_reset(BLOCK_CLUSTER, target, at, 5);
+    wait_repair_done(4 * BOOT_LIMIT, done);
+    if (!done) return;
+    restore_setup();
+    env.apb.read(REG_BOOT_CHAIN_ERR, word);
+    env.check(word == 32'(1) << target, $sformatf("BOOT_CHAIN_ERR 0x%08h after a reset of cluster %0d alone", word,
+                                                   target));
+    check_error(ERR_LINK, "after a cluster reset during boot");
+    for (int m = 0; m < N_MEMS; m++) expected[tb_env::number(target, m)] = '0;
+    check_registers(expected, "boot with a cluster reset alone");
+    for (int m = 0; m < N_MEMS; m++)
+      env.check(func_vifs[tb_env::number(target, m)].busy === 1'b1,
+                $sformatf("memory %s released after its cluster failed the boot",
+                          tb_scoreboard::mem_name(tb_env::number(target, m))));
+
+    // a full reboot loads it again
+    boot(done);
+    if (!done) return;
+    check_boot_status();
+    check_registers(merged, "reboot after a cluster reset", '{target});
   endtask
 endclass
 

@@ -339,6 +339,7 @@ module tb_fuse;
     string name;
     if (!$value$plusargs("test=%s", name)) name = "all";
     process::self().srandom(7);
+    tb_fuse_pkg::stop_on_error = 0;
     test_crc();
     test_fields();
     test_walk();
