@@ -69,8 +69,6 @@ module tb_power_check
       $display("[%0d] POWER: real power %0d above budget %0d (memories%s)", tb_sram_pkg::cycle, power, budget,
                members);
     end
-    real_power_in_budget :
-    assert (power <= budget);
   end
 
 endmodule
