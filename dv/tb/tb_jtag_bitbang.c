@@ -88,6 +88,7 @@ int tb_bitbang_spawn(const char *tool, const char *command, const char *script, 
   char *argv[6];
   int rc;
 
+  tool_status = -1;
   posix_spawn_file_actions_init(&actions);
   posix_spawn_file_actions_addopen(&actions, 0, "/dev/null", O_RDONLY, 0);
   posix_spawn_file_actions_addopen(&actions, 1, log, O_WRONLY | O_CREAT | O_TRUNC, 0644);

@@ -41,29 +41,38 @@ class tb_bitbang;
     writes++;
   endtask
 
-  task serve(string tool, string setup, string script, string log_prefix);
-    int port;
-    string command;
-
-    port = tb_bitbang_listen();
-    if (port <= 0) begin
-      problem($sformatf("no listening socket: %s", tb_bitbang_error()));
-      return;
-    end
-    log = $sformatf("%s_%0d.log", log_prefix, port);
-    command = $sformatf("adapter driver remote_bitbang; remote_bitbang host 127.0.0.1; remote_bitbang port %0d; %s",
-                        port, setup);
-    $display("[%0d] BITBANG: %s -c \"%s\" -f %s > %s", cycle, tool, command, script, log);
-    if (tb_bitbang_spawn(tool, command, script, log) != 0) begin
-      problem($sformatf("cannot start %s: %s", tool, tb_bitbang_error()));
-      void'(tb_bitbang_finish(0));
-      return;
-    end
-    if (tb_bitbang_accept(timeout_ms) != 0) begin
-      problem($sformatf("%s did not connect: %s", tool, tb_bitbang_error()));
+  // The tool gets its own port and no server ports, so sessions running side by side never
+  // meet. A tool that does not connect is started once more before the session fails.
+  task connect(string tool, string setup, string script, string log_prefix, output bit connected);
+    connected = 0;
+    for (int attempt = 0; attempt < 2 && !connected; attempt++) begin
+      int port = tb_bitbang_listen();
+      string command;
+      if (port <= 0) begin
+        problem($sformatf("no listening socket: %s", tb_bitbang_error()));
+        return;
+      end
+      log = $sformatf("%s_%0d.log", log_prefix, port);
+      command = $sformatf({"adapter driver remote_bitbang; remote_bitbang host 127.0.0.1; remote_bitbang port %0d; ",
+                           "gdb_port disabled; telnet_port disabled; tcl_port disabled; %s"}, port, setup);
+      $display("[%0d] BITBANG: %s -c \"%s\" -f %s > %s", cycle, tool, command, script, log);
+      if (tb_bitbang_spawn(tool, command, script, log) != 0) begin
+        problem($sformatf("cannot start %s: %s", tool, tb_bitbang_error()));
+        void'(tb_bitbang_finish(0));
+        return;
+      end
+      connected = tb_bitbang_accept(timeout_ms) == 0;
+      if (connected) return;
+      $display("[%0d] BITBANG: %s did not connect (%s), attempt %0d", cycle, tool, tb_bitbang_error(), attempt + 1);
       exit_status = tb_bitbang_finish(5000);
-      return;
     end
+    problem($sformatf("%s did not connect twice, log %s", tool, log));
+  endtask
+
+  task serve(string tool, string setup, string script, string log_prefix);
+    bit connected;
+    connect(tool, setup, script, log_prefix, connected);
+    if (!connected) return;
 
     forever begin
       int code = tb_bitbang_get(timeout_ms);

@@ -372,3 +372,88 @@ class test_diag_clear extends tb_diag_test;
     close_tap();
   endtask
 endclass
+
+// LIVE READS AND CLEAR
+// Two memories with a failing column run in diagnosis while entries are read as they arrive,
+// each against the model. DIAG_CLEAR then lands in the middle of the word stream, so the log
+// must end as an exact tail of the model's words, with nothing lost or stored twice.
+class test_diag_live extends tb_diag_test;
+  virtual task body();
+    int list[$];
+    tj_log_entry_t words[$];
+    bit done;
+    bit cleared;
+    int live_reads;
+    int cut;
+    process::self().srandom(env.seed);
+    env.set_budget(1000);
+    env.load_program(column_program('{1}));
+    open_tap();
+    clear_log();
+    for (int c = 0; c < N_CLUSTERS && list.size() < 2; c++)
+      for (int m = 0; m < N_MEMS && list.size() < 2; m++) begin
+        int num = tb_env::number(c, m);
+        if (env.entry_of(num).addr_bits == 8 && env.entry_of(num).spare_cols != 0) list.push_back(num);
+      end
+    env.enable_only(list);
+    foreach (list[k]) stuck_bit(list[k], $urandom_range(int'(env.entry_of(list[k]).width) - 1));
+
+    // words of both memories in launch order, which the log shows first
+    foreach (srams[num]) srams[num].scramble_contents();
+    build_model();
+    model.predict_all(phase_sel(CTRL_ALL));
+    foreach (srams[num]) srams[num].ops.delete();
+    env.run_start = cycle;
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ALL | CTRL_DIAG);
+
+    fork
+      env.wait_done(4_000_000, done);
+      begin
+        // newest entry read while words are stored, then a clear after the first 100
+        int threshold = $urandom_range(60, 140);
+        while (!cleared) begin
+          bit [31:0] word;
+          bit [31:0] data[LOG_WORDS];
+          int count;
+          env.apb.read(REG_DIAG_COUNT, word);
+          count = int'(word[9:0]);
+          if (count > 0 && count < 256) begin
+            read_entry_apb(count - 1, data);
+            if (words.size() == 0) begin
+              tj_diag_model::memory_words(model.outcome[list[0]/MAX_MEMS][list[0]%MAX_MEMS], words);
+              if (tj_diag_model::entry_of(data).number != list[0]) begin
+                list.reverse();
+                tj_diag_model::memory_words(model.outcome[list[0]/MAX_MEMS][list[0]%MAX_MEMS], words);
+              end
+            end
+            live_reads++;
+            for (int k = 0; k < LOG_WORDS; k++)
+              env.check(data[k] == tj_diag_model::data_word(words[count-1], k),
+                        $sformatf("entry %0d word %0d read during the run: 0x%08h, model 0x%08h", count - 1, k,
+                                  data[k], tj_diag_model::data_word(words[count-1], k)));
+          end
+          if (count >= threshold) begin
+            env.apb.write(REG_DIAG_CTRL, 32'h1);
+            cleared = 1;
+          end
+        end
+      end
+    join
+    if (!done) return;
+
+    // the log is the tail of the model's words from the clear on
+    begin
+      tj_log_entry_t more[$];
+      tj_diag_model::memory_words(model.outcome[list[1]/MAX_MEMS][list[1]%MAX_MEMS], more);
+      foreach (more[n]) words.push_back(more[n]);
+    end
+    read_log();
+    cut = words.size() - log.size();
+    env.check(live_reads > 10, $sformatf("only %0d entries read during the run", live_reads));
+    env.check(cut >= 60 && cut <= 256, $sformatf("%0d of %0d words cleared", cut, words.size()));
+    expected.clear();
+    for (int n = cut; n < words.size() && n >= 0; n++) expected.add(words[n]);
+    compare_log("clear during the run");
+    close_tap();
+  endtask
+endclass

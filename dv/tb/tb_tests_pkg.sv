@@ -246,6 +246,10 @@ package tb_tests_pkg;
           test_diag_clear t = new();
           test = t;
         end
+        "diag_live": begin
+          test_diag_live t = new();
+          test = t;
+        end
         default: test = null;
       endcase
       return test;

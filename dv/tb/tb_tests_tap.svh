@@ -571,7 +571,7 @@ class test_tap_openocd extends tb_tap_test;
     server.serve(tool, setup, script, "/tmp/tj_openocd");
     foreach (server.problems[k]) env.fail($sformatf("OpenOCD session: %s", server.problems[k]));
     read_log(server.log);
-    void'(tb_bitbang_remove(server.log));
+    if (server.problems.size() == 0) void'(tb_bitbang_remove(server.log));
     $display("[%0d] OpenOCD: %0d pin writes, %0d samples, %0d resets, %0d tj lines", cycle, server.writes,
              server.samples, server.resets, lines.size());
 
