@@ -27,7 +27,7 @@ VERILATOR_FLAGS = [
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
 TEST_TIMEOUT = 900
-BUILD_TIMEOUT = 1800
+BUILD_TIMEOUT = 3600
 
 
 def read_list(path):
@@ -195,8 +195,9 @@ def main():
     test_jobs = {}
     lock = threading.Lock()
 
-    def built(job, name, tests):
-        bench, ok, secs = job.result()
+    # A build queues its bench's tests before it returns, so they are known once it is done.
+    def build_and_queue(name, files, top, extra, tests):
+        bench, ok, secs = compile_bench(build, name, files, top, extra, threads)
         print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
         with lock:
             for test in tests:
@@ -205,12 +206,10 @@ def main():
                 else:
                     test_jobs[(name, test[0])] = done_future((f"{name}/{test[0]}", False, 0.0,
                                                               build / name / "compile.log"))
+        return bench, ok, secs
 
-    compile_jobs = []
-    for name, files, top, extra, tests in selected:
-        job = pool.submit(PRIORITY_BUILD, threads, compile_bench, build, name, files, top, extra, threads)
-        job.add_done_callback(lambda j, n=name, t=tests: built(j, n, t))
-        compile_jobs.append(job)
+    compile_jobs = [pool.submit(PRIORITY_BUILD, threads, build_and_queue, name, files, top, extra, tests)
+                    for name, files, top, extra, tests in selected]
 
     mutant_jobs = []
     if args.mutants:
