@@ -223,8 +223,7 @@ class tb_fuse_test extends tb_test;
     tj_fuse_model::encode(records, stream);
     program_pass(status);
     env.check(status[1] && !status[2] && !status[3] && int'(status[6:4]) == passes_before &&
-              int'(status[15:8]) == records.size() && (int'(status[27:16]) == start ||
-                                                       int'(status[27:16]) == start + stream.size()),
+              int'(status[15:8]) == (records.size() > 255 ? 255 : records.size()) && int'(status[28:16]) == start,
               $sformatf("%s: FUSE_STATUS 0x%08h, expected a finished pass after %0d passes with %0d records at bit %0d",
                         when, status, passes_before, records.size(), start));
     if (records.size() == 0) begin
@@ -1032,6 +1031,18 @@ class test_fuse_locks extends tb_fuse_test;
     env.apb.write(REG_FUSE_PULSE, 32'd7);
     env.apb.read(REG_FUSE_PULSE, word);
     env.check(word[15:0] == 7, "FUSE_PULSE not writable after the pass");
+
+    // a zero pulse width refuses the PROGRAM write and leaves FUSE_STATUS alone
+    env.apb.read(REG_FUSE_STATUS, word);
+    env.apb.write(REG_FUSE_PULSE, 32'd0);
+    env.apb.write(REG_FUSE_CTRL, 32'h1, 1);
+    check_error(ERR_CONFIG, "after PROGRAM with a zero pulse width");
+    begin
+      bit [31:0] after;
+      env.apb.read(REG_FUSE_STATUS, after);
+      env.check(after == word, $sformatf("FUSE_STATUS 0x%08h after a refused PROGRAM, was 0x%08h", after, word));
+    end
+    set_pulse_width(pulse_width);
   endtask
 
   function void collect_locked();
