@@ -19,6 +19,8 @@ RTL_F_min     := rtl/tj_min.f
 RTL_F_full    := rtl/tj_full.f
 CHK_F_min     := -f rtl/tj_chk.f
 CHK_F_full    := -f rtl/tj_chk.f -f rtl/tj_chk_full.f
+# The log RAM maps to the platform's macro, which elaboration keeps as a black box.
+MACROS_full   := dv/model/fakeram7_256x32.sv --blackboxed-module fakeram7_256x32
 
 # collar geometries linted on their own: ADDR_BITS WIDTH LATENCY SPARE_ROWS SPARE_COLS
 COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1
@@ -71,7 +73,7 @@ elab_checks = hierarchy -check -top $(1); proc; flatten; opt_clean; check -asser
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top tj_top $(SLANGP_$*) -f $(RTL_F_$*); $(call elab_checks,tj_top)"
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --top tj_top $(SLANGP_$*) -f $(RTL_F_$*) $(MACROS_$*); $(call elab_checks,tj_top)"
 
 elab-cluster:
 	@mkdir -p $(BUILD)/elab

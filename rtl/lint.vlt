@@ -6,3 +6,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tj_pkg.sv" -match "*function variable*"
 
 // The warning is about generated C++ names; the signal is a plain SystemVerilog name.
 lint_off -rule SYMRSVDWORD -file "*rtl/tj_*_if.sv" -match "*abort*"
+
+// The hub package serves the hub's units, and the cluster reads only its link constants.
+lint_off -rule UNUSEDPARAM -file "*rtl/tj_hub_pkg.sv"
+
+// A zero-stage link pipe is a wire, so its clock and reset are unused there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tj_link_pipe.sv" -match "*Signal is not used: 'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tj_link_pipe.sv" -match "*Signal is not used: 'rst_n'*"

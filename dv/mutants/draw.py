@@ -99,7 +99,8 @@ def main():
     for kind in ("control", "data"):
         want = control_wanted if kind == "control" else args.count - control_wanted
         picked += [row for row in order if row[0] == kind][:want]
-    next_id = len(rows) + 1
+    # rows that left the table keep their numbers retired
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows] + [18]) + 1
     with TABLE.open("a") as table:
         for kind, path, number, text in picked:
             new = mutate(text)

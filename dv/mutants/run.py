@@ -21,13 +21,41 @@ def apply(row, work):
             shutil.copy(source, work / item)
     path = work / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = locate(row, [line.strip() for line in lines])
+    if number is None:
         return False
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
+
+
+def previous_code(lines, number):
+    for index in range(number - 1, -1, -1):
+        if lines[index]:
+            return lines[index]
+    return ""
+
+
+def locate(row, lines):
+    """Index of the row's line: at its drawn number, or moved with the same line of code above it."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number] == row["old"]:
+        return number
+    # The code above the line is taken from the file as it was when the row was drawn.
+    drawn = subprocess.run(["git", "log", "-n", "1", "--format=%H", "-S", row["id"] + "\t", "--",
+                            str(TABLE.relative_to(ROOT))], cwd=ROOT, capture_output=True, text=True).stdout.strip()
+    if not drawn:
+        return None
+    old = subprocess.run(["git", "show", f"{drawn}:{row['file']}"], cwd=ROOT, capture_output=True, text=True)
+    if old.returncode != 0:
+        return None
+    old_lines = [line.strip() for line in old.stdout.splitlines()]
+    if number >= len(old_lines) or old_lines[number] != row["old"]:
+        return None
+    above = previous_code(old_lines, number)
+    matches = [index for index, text in enumerate(lines) if text == row["old"] and previous_code(lines, index) == above]
+    return matches[0] if len(matches) == 1 else None
 
 
 def run_row(row, build, jobs):
