@@ -22,14 +22,6 @@ This note is what we verify against. It covers what is seen at the ports of
 tj_top, tj_cluster and tj_collar, on the links and at the registers, and the
 rules behind them.
 
-.. note::
-
-   The TAP (tj_tap), the fuse controller (tj_fuse), the boot loader (tj_boot)
-   and the diagnosis log (tj_diag) are not built yet. Their sections give the
-   rules settled for them and are marked as not yet built. An entry marked
-   *TBD* with a unit name is a detail that unit has not fixed yet.
-
-
 Clocks, resets and build options
 --------------------------------
 
@@ -632,6 +624,10 @@ A message that a state does not expect is never dropped silently.
      - Dropped, UP_FAULT with the reason
    * - Cluster: DN_LAUNCH while a group runs or a chain is open
      - UP_FAULT, and UP_DONE with every lane ABORTED so the hub never waits
+   * - Cluster: DN_LAUNCH cut off (a first beat or an idle cycle where its
+       second beat belongs) while no group runs
+     - UP_FAULT with FAULT_SHORT, and UP_DONE with every lane ABORTED, so the
+       hub releases the power it holds for that launch
    * - Cluster: DN_ELEM, DN_BG or DN_SECTIONS while a group runs
      - Ignored, UP_FAULT
    * - Cluster: DN_ABORT with no group running

@@ -313,6 +313,12 @@ module tj_cluster_link
       if (take && msg_op_i == DN_LAUNCH && !take_launch) begin
         refused_pending_q <= 1'b1;
       end
+      // A cut-off launch is answered too, or the hub would hold its power for
+      // ever. With a group running it cannot be the hub's own launch.
+      if (linked && rx_fault_valid_i && rx_fault_reason_i == FAULT_SHORT && rx_fault_op_i == DN_LAUNCH &&
+          !group_running) begin
+        refused_pending_q <= 1'b1;
+      end
 
       if (grant[SRC_RESULT]) begin
         result_pending_q <= 1'b0;

@@ -19,7 +19,11 @@ module tj_cluster_link_chk
     input logic                       take_result,
     input logic                       take_chain,
     input logic                       seq_done_i,
-    input logic                       chain_answer_valid_i
+    input logic                       chain_answer_valid_i,
+    input logic                       rx_fault_valid_i,
+    input link_fault_e                rx_fault_reason_i,
+    input logic       [LINK_OP_W-1:0] rx_fault_op_i,
+    input logic                       group_running
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -85,7 +89,9 @@ module tj_cluster_link_chk
   logic launch_seen;
   logic done_grant;
 
-  assign launch_seen = msg_valid_i && linked_o && msg_op_i == DN_LAUNCH;
+  // a launch cut off while no group runs is answered as well
+  assign launch_seen = msg_valid_i && linked_o && msg_op_i == DN_LAUNCH ||
+      linked_o && rx_fault_valid_i && rx_fault_reason_i == FAULT_SHORT && rx_fault_op_i == DN_LAUNCH && !group_running;
   assign done_grant  = grant[SRC_DONE] || grant[SRC_REFUSED];
 
   always_ff @(posedge clk) begin
@@ -139,5 +145,9 @@ bind tj_cluster_link tj_cluster_link_chk #(
     .take_result         (take_result),
     .take_chain          (take_chain),
     .seq_done_i          (seq_done_i),
-    .chain_answer_valid_i(chain_answer_valid_i)
+    .chain_answer_valid_i(chain_answer_valid_i),
+    .rx_fault_valid_i    (rx_fault_valid_i),
+    .rx_fault_reason_i   (rx_fault_reason_i),
+    .rx_fault_op_i       (rx_fault_op_i),
+    .group_running       (group_running)
 );
