@@ -28,7 +28,7 @@ COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
 
-.PHONY: all lint elab test mutants ci clean model synth-bira accept full-count $(addprefix lint-,$(BUILDS)) \
+.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) all lint elab test mutants ci clean model synth-bira accept full-count $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
@@ -114,6 +114,15 @@ model:
 	done
 
 # SYNTHESIS (outside CI)
+# Each unique block once through the stock flow's synthesis, timed by OpenSTA at the slow corner
+SYNTH_BLOCKS := collar cluster top
+SYNTH_collar := tj_collar rtl/tj_collar.f "ADDR_BITS 13 WIDTH 144 LATENCY 3 SPARE_ROWS 4 SPARE_COLS 2 COL_BITS 4"
+SYNTH_cluster := tj_cluster rtl/tj_min.f "N_MEMS 32"
+SYNTH_top := tj_top rtl/tj_full.f "N_CLUSTERS 32 N_MEMS 32"
+synth: $(addprefix synth-,$(SYNTH_BLOCKS))
+$(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
+	bash syn/block/run.sh $(SYNTH_$*) $(abspath $(BUILD))/syn/$*
+
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner
 synth-bira:
 	bash syn/bira/run.sh $(abspath $(BUILD))/syn/bira

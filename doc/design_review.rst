@@ -8,9 +8,9 @@ could show. A second review of the revised plan added five more cases
 (SR-1 to SR-5). Every finding below has its failing case, its severity, what
 we changed or why we did not, and the test or run that covers it.
 
-Test names are those of the top-level testbench (dv/tests/cases). A test
-marked *planned* belongs to a unit that is not built yet. Whether each test
-currently passes is kept in the known-issues list, not here.
+Test names are those of the test lists in dv/tests/cases, and unit_ names
+are the unit testbenches. Whether each test currently passes is kept in the
+known-issues list, not here.
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +64,8 @@ currently passes is kept in the known-issues list, not here.
        The check is repeated before the CRC, and a late failure programs the
        CRC complement and reports an error. Configuration is locked during
        fuse operations (DR-5).
-     - fuse directed tests, planned (tj_fuse not built)
+     - fuse_chain_mismatch (nothing blown) and fuse_chain_late (CRC
+       complement, ERR_CHAIN)
    * - DR-5
      - Budget 100, groups of types A (40) and B (50) running, active power
        90. Firmware raises A's weight to 60 mid-run. Active power reads 110,
@@ -74,8 +75,9 @@ currently passes is kept in the known-issues list, not here.
      - Budget, type table, march program and section ranges are locked from
        the start of a run, boot or fuse operation until it ends (PSLVERR, no
        effect). Group weights are latched at launch.
-     - dr5_locks for runs, with the boot and fuse parts planned. The power
-       assertion is on in every test.
+     - dr5_locks for runs and fuse_locks for boot and fuse operations. The
+       scheduler's power assertion and the testbench's power check at the
+       collars are on in every test.
    * - DR-6
      - A response enters tj_top from a collar flop, crosses the 32-to-1 lane
        mux and then all of analyzer stage 1, about 26 gate levels plus the
@@ -83,8 +85,8 @@ currently passes is kept in the known-issues list, not here.
      - high
      - The lane mux output is registered in tj_cluster, inside the fixed
        response latency, so stage 1 starts from a flop.
-     - syn/bira/run.sh times tj_bira alone at 400 MHz (see the README).
-       Timing of tj_cluster with its lane register is not run yet.
+     - make synth-bira times tj_bira alone at 400 MHz, and make synth times
+       tj_cluster with its lane register (see the README).
    * - DR-7
      - Budget 100, four memories of weight 20 in cluster 0 and four of weight
        30 in cluster 1, equal group time T. First-come forming takes 3T
@@ -108,14 +110,14 @@ currently passes is kept in the known-issues list, not here.
        memory, so the log misses later fails.
      - low
      - Diagnosis disables early exit.
-     - diagnosis test with an unrepairable memory, planned (tj_diag not
-       built)
+     - diag_unrepairable
    * - DR-10
      - After a clk reset the collars pass functional traffic before the
        repairs are reloaded.
      - low
      - Collars hold func_busy_o from reset until repair_done.
-     - dr10_busy in the build without fuses, with the fuse build planned
+     - dr10_busy in the build without fuses, boot_chain_broken and
+       boot_accept in the build with fuses
    * - SR-1
      - A committed spare goes bad at a later pass. Unless a new spare can
        take over its cells, the memory is lost although spares remain.
@@ -131,15 +133,18 @@ currently passes is kept in the known-issues list, not here.
      - Rule settled. After a clk reset the clk side raises a reset flag and
        accepts no TAP request until the TCK side has dropped its request and
        acknowledged the flag.
-     - TAP reset tests, planned (tj_tap not built)
+     - tap_clk_reset (a clk reset with a REGACC write in flight, with tck
+       running and stopped), unit_tap/clk_reset, unit_tap/trst
    * - SR-3
      - Collars sit far from tj_top in the floorplan. The command bus,
        response buses and chain are registered only at their ends, so those
        wires must cross the die in one 2.5 ns cycle.
      - medium
-     - Open. A fix needs an architecture change (pipeline stages on the
-       cluster buses) and is listed as a known issue.
-     - none yet
+     - Fixed by the cluster split. Each tj_cluster is its own block placed
+       among its memories, the wide buses stay local, and the hub reaches
+       each cluster over a narrow link with 0 to 4 register stages per
+       direction (see the review of the split below).
+     - every top-level test at 0 and 4 stages, test_time at 2
    * - SR-4
      - A memory fails verify, or runs out of retry rounds, with new spares
        still in its active register. A later fuse pass captures them and
@@ -151,8 +156,9 @@ currently passes is kept in the known-issues list, not here.
        verified by an aborted group is never captured or committed. A
        VERIFY-only re-test that passes keeps the earlier soft repair.
      - corners (a spare column that fails only in verify), dr3_retry and
-       abort_phases (no new spare left after an abort). The check that a
-       fuse pass captures no such spare is planned with tj_fuse.
+       abort_phases (no new spare left after an abort), and wafer_sort and
+       random_chips in the build with fuses, where the fuse image is
+       compared with the model's records.
    * - SR-5
      - A fuse bit of a pass header is refused. The records behind it are
        still blown, and the header count that later passes depend on may be
@@ -161,4 +167,68 @@ currently passes is kept in the known-issues list, not here.
      - Rule settled. No record is blown unless the header reads back with
        the intended majority count, and the whole pass is read back bit for
        bit before success or commit.
-     - fuse directed tests, planned (tj_fuse not built)
+     - fuse_refused_header, fuse_refused_bit
+
+
+Review of the cluster split
+---------------------------
+
+Moving each tj_cluster out of tj_top onto a narrow registered link was
+reviewed by an engineer who saw only the requirements and the revised plan.
+The power reservation across the link, the boot budget with link latency,
+the diagnosis hold and the per-group link overhead were checked and found
+sound. The cases below were fixed in the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - LR-1
+     - The cluster leaves a 3-cycle reset 5 cycles before the hub enters
+       its own. Its one-time ready report is lost in the hub's reset and
+       boot waits for ever, or the hub still out of reset sends a launch
+       that the fresh cluster runs without a power reservation, or half a
+       message is completed by the first beat of the next one. With the hub
+       reset first, a chain access in the first cycle after reset is lost
+       in the cluster and PREADY never rises, and diagnosis beats from
+       before the reset shift every later log word.
+     - high
+     - The hub repeats DN_SYNC with a new epoch until UP_READY with that
+       epoch returns and drops other upstream messages meanwhile. The
+       cluster ignores everything until DN_SYNC and drops partial messages.
+       Every beat marks a message start. A request to a cluster whose link
+       is not ready is refused with ERR_LINK, never left waiting. The
+       protocol is model-checked (make model).
+     - link_resets, link_double_hub_reset, link_chain_reset,
+       link_cut_launch, link_faults, boot_reset, reset_midrun, each at 0
+       and 4 stages
+   * - LR-2
+     - A chain of 224 bits plus the 16-bit marker is not a multiple of the
+       32-bit APB shift, so software cannot make the marker leave at the
+       checked position.
+     - none
+     - The specification already shifts min(32, L + 16 - 32k) bits on the
+       k-th write, so the marker always lands exactly.
+     - link_chain_pad, chain_capture
+   * - LR-3
+     - A collar with no spares passes its chain input straight to its
+       output, so a row of 32 such collars is one combinational path across
+       the cluster that no unit layout times.
+     - medium
+     - A collar with no spares has a one-bit pad segment, so every collar's
+       chain output is a flop.
+     - make lint-collar at a no-spare geometry, link_chain_pad
+   * - LR-4
+     - At boot cluster 5 fails its marker check and is not updated, yet
+       repair-done releases its collars to mission traffic on unrepaired
+       memories.
+     - low
+     - Repair-done reaches only the clusters whose update passed. The
+       others stay busy until software writes CTRL.RELEASE.
+     - boot_chain_broken
+

@@ -43,6 +43,7 @@
 #define TJ_DIAG_OVERFLOW   0x0508u
 #define TJ_DIAG_INDEX      0x050Cu
 #define TJ_DIAG_DATA(k)    (0x0510u + 4u * (uint32_t)(k))
+#define TJ_DIAG_COLLIDE    0x0528u
 #define TJ_RESULT(c, m)    (0x1000u + 4u * (32u * (uint32_t)(c) + (uint32_t)(m)))
 
 #define TJ_ID_VALUE        0x544A0100u
@@ -188,6 +189,40 @@
 #define TJ_LINK_ANY_OTHER         (1u << 7)
 #define TJ_LINK_FINISHED_SHIFT    8u
 #define TJ_LINK_FINISHED_MASK     (0x3Fu << TJ_LINK_FINISHED_SHIFT)
+
+/* FUSE_CTRL, FUSE_STATUS, FUSE_ERR_ADDR */
+#define TJ_FUSE_CTRL_PROGRAM      (1u << 0)
+#define TJ_FUSE_STATUS_BUSY       (1u << 0)
+#define TJ_FUSE_STATUS_FINISHED   (1u << 1)
+#define TJ_FUSE_STATUS_ERROR      (1u << 2)
+#define TJ_FUSE_STATUS_REFUSED    (1u << 3)
+#define TJ_FUSE_STATUS_PASSES_SHIFT   4u
+#define TJ_FUSE_STATUS_PASSES_MASK    (0x7u << TJ_FUSE_STATUS_PASSES_SHIFT)
+#define TJ_FUSE_STATUS_RECORDS_SHIFT  8u
+#define TJ_FUSE_STATUS_RECORDS_MASK   (0xFFu << TJ_FUSE_STATUS_RECORDS_SHIFT)
+#define TJ_FUSE_STATUS_FREE_SHIFT     16u
+#define TJ_FUSE_STATUS_FREE_MASK      (0x1FFFu << TJ_FUSE_STATUS_FREE_SHIFT)
+#define TJ_FUSE_ERR_ADDR_VALID    (1u << 31)
+
+/* BOOT_STATUS */
+#define TJ_BOOT_BUSY              (1u << 0)
+#define TJ_BOOT_DONE              (1u << 1)
+#define TJ_BOOT_BAD_CRC           (1u << 2)
+#define TJ_BOOT_CHAIN_ERROR       (1u << 3)
+#define TJ_BOOT_PASSES_SHIFT      4u
+#define TJ_BOOT_PASSES_MASK       (0x7u << TJ_BOOT_PASSES_SHIFT)
+#define TJ_BOOT_BAD_PASSES_SHIFT  8u
+#define TJ_BOOT_BAD_PASSES_MASK   (0x7u << TJ_BOOT_BAD_PASSES_SHIFT)
+#define TJ_BOOT_RECORDS_SHIFT     16u
+#define TJ_BOOT_RECORDS_MASK      (0xFFFFu << TJ_BOOT_RECORDS_SHIFT)
+
+/* DIAG_CTRL, DIAG_DATA word 0 */
+#define TJ_DIAG_CTRL_CLEAR        (1u << 0)
+#define TJ_DIAG_MEM_MASK          0x3FFu
+#define TJ_DIAG_PHASE_SHIFT       10u
+#define TJ_DIAG_PHASE_MASK        (0x3u << TJ_DIAG_PHASE_SHIFT)
+#define TJ_DIAG_ADDR_SHIFT        16u
+#define TJ_DIAG_ADDR_MASK         (0x1FFFu << TJ_DIAG_ADDR_SHIFT)
 
 /* RESULT */
 #define TJ_RESULT_VERDICT_SHIFT   0u
