@@ -25,10 +25,18 @@ interface tb_link_if (
   logic       chain_stuck[MAX_CLUSTERS];
   logic       chain_extra[MAX_CLUSTERS];  // one more shift flop before chain_so_i
 
+  // The stage counts are read here and not in tb_top, because two initial
+  // blocks at time zero run in no fixed order.
   initial begin
+    int count_down;
+    int count_up;
+    count_down = 0;
+    count_up = 0;
+    void'($value$plusargs("stages_dn=%d", count_down));
+    void'($value$plusargs("stages_up=%d", count_up));
     foreach (stages_down[c]) begin
-      stages_down[c] = 0;
-      stages_up[c] = 0;
+      stages_down[c] = count_down;
+      stages_up[c] = count_up;
       down_inject[c] = 1'b0;
       down_beat[c] = '0;
       down_drop[c] = 1'b0;

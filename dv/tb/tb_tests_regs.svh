@@ -14,6 +14,7 @@ class test_regs_access extends tb_test;
     env.apb.read(REG_ID, word);
     env.check(word == 32'h544A_0100, $sformatf("ID 0x%08h", word));
     expected = '0;
+    expected[2:0] = HAS_OPTIONS ? 3'b111 : 3'b000;
     expected[12:8] = 5'(N_CLUSTERS - 1);
     expected[20:16] = 5'(N_MEMS - 1);
     env.apb.read(REG_BUILD, word);
@@ -32,14 +33,17 @@ class test_regs_access extends tb_test;
     end
 
     // left-out fuse and diagnosis registers read zero and refuse writes
-    foreach (left_out[k]) begin
-      env.apb.read(left_out[k], word);
-      env.check(word == 0, $sformatf("left-out register 0x%04h reads 0x%08h", left_out[k], word));
-      env.apb.write(left_out[k], 32'hFFFF_FFFF, 1);
+    if (!HAS_OPTIONS) begin
+      foreach (left_out[k]) begin
+        env.apb.read(left_out[k], word);
+        env.check(word == 0, $sformatf("left-out register 0x%04h reads 0x%08h", left_out[k], word));
+        env.apb.write(left_out[k], 32'hFFFF_FFFF, 1);
+      end
     end
     env.apb.write(REG_CTRL, 32'h1000);
     env.apb.read(REG_CTRL, word);
-    env.check(!word[12], "CTRL.DIAG set without the diagnosis unit");
+    env.check(word[12] == HAS_OPTIONS, $sformatf("CTRL.DIAG reads %0b in the %s build", word[12], BUILD));
+    env.apb.write(REG_CTRL, 32'h0000);
 
     // byte strobes
     env.apb.write(REG_BUDGET, 32'h0000_1234);

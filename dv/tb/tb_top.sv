@@ -329,9 +329,7 @@ module tb_top;
   // TEST
   initial begin
     tb_tests_pkg::tb_runner runner;
-    int count;
-    if ($value$plusargs("stages_dn=%d", count)) foreach (links.stages_down[c]) links.stages_down[c] = count;
-    if ($value$plusargs("stages_up=%d", count)) foreach (links.stages_up[c]) links.stages_up[c] = count;
+    #0;
     foreach (links.stages_down[c])
       if (!(links.stages_down[c] inside {[0 : LINK_STAGES_MAX]} && links.stages_up[c] inside {[0 : LINK_STAGES_MAX]}))
         $fatal(1, "link stage count out of range 0 to %0d", LINK_STAGES_MAX);
