@@ -1,96 +1,133 @@
 Known issues
 ============
 
-These are the features not built yet, the checks not run yet and the tests
-that fail. Work can land with them, but a release has every feature and no
-known data corruption or hang.
-
-Features not built
-------------------
-
-- **TAP (tj_tap).** Not built yet, so a chip is reached over APB only.
-- **Fuse controller and boot loader (tj_fuse, tj_boot).** Not built yet, so
-  repairs are loaded over the APB chain access and released with
-  CTRL.RELEASE.
-- **Diagnosis log (tj_diag).** Not built yet, so failing words are not
-  logged and DIAG has no effect.
-- **Default build.** Because of the three items above, the default build
-  (HAS_TAP, HAS_FUSE and HAS_DIAG all on) does not elaborate. CI lints,
-  elaborates and tests only the reduced build with all three left out, and
-  lint-full and elab-full are listed as expected failures.
-- **OpenOCD test.** The top-level test that drives the TAP from OpenOCD over
-  remote_bitbang is not written, because the TAP is not built.
+These are the checks not run yet, the targets missed, the weaknesses we know
+of and the tests that fail. Work can land with them, but a release has every
+feature and no known data corruption or hang.
 
 Checks not in CI yet
 --------------------
 
-- **Coverage.** Not collected yet. It joins CI once every unit runs at the
-  top level.
-- **Formal.** The proofs of analyzer soundness on an 8 x 8 array with two
-  spare rows and one spare column, of the power budget and of the chain bit
-  count are not written yet. The power budget and the chain length are
-  checked by concurrent assertions in every simulation, and tj_bira builds
-  the three-string instance that the proof will use.
-- **Mutants.** The rows of tj_bira, tj_march, tj_collar, tj_rchain, tj_regs
-  and tj_sched run in CI. The TAP, fuse controller, boot loader and
-  diagnosis log get their rows when they are built.
-- **make synth and make pnr.** Not written yet. Only tj_bira has been
-  synthesized and timed alone (``make synth-bira``), before placement. The
-  DR-6 timing of tj_cluster with its lane register has no result yet.
-- **Acceptance run.** CI runs six seeded chips per configuration. The
-  2,000-chip run against the model and the solver is ``make accept``,
-  outside CI because it takes about 40 minutes on eight cores. Its last run
-  had no disagreement.
-- **Full cluster count.** The configuration of 32 clusters with two
-  memories each (``make full-count``) passes its six tests, but its
-  Verilator build takes 16 to 20 minutes, so it is not in CI.
-- **Full-size smoke run.** The 32 x 32 configuration builds in about 11
-  minutes with its checkers left out and C++ at -O0, but a fault-free run of
-  all 1,024 memories did not finish within 25 minutes of simulation, so the
-  full-size smoke run has not been done.
+- **Coverage and formal.** Every unit now runs at the top level, so make
+  coverage (90% of lines and branches and the test plan's cover points) and
+  make formal (analyzer soundness on 8 x 8 with two spare rows and one
+  spare column, the power budget, the chain bit count) are due. Neither
+  target is written yet. The power budget and the chain length are checked
+  by concurrent assertions in every simulation, and tj_bira builds the
+  three-string instance that the proof will use.
+- **Full-size configuration.** The 32 x 32 configuration (fullsize and
+  fullsize_full) does not build in reasonable time. Verilator was still
+  elaborating the build with fuses after more than ten CPU minutes at
+  4.3 GB, and builds on a loaded eight-core machine were stopped after 30
+  and 90 minutes. Its list is dv/tests/cases/fullsize_full.boot.list, which
+  CI does not run. So the smoke run of 1,024 memories and the boot
+  acceptance test at full size have no result.
+- **Boot time at 1,024 memories.** Not measured at the top level (see the
+  item above). The loader's unit testbench (unit_boot, budget tests), with
+  32 chain models of 32 memories and 150 records in four passes at two link
+  stages, gives repair-done 2,881 and 2,889 cycles after reset release,
+  against the 6,000 required. The top-level boot_accept test on the small
+  configuration (2 clusters of 7 memories, 141 records) gives 1,634 and
+  1,648 cycles.
+- **Acceptance run with fuses.** make accept now also runs the 2,000 chips
+  of the build with fuses (small_full.accept.list), where each chip
+  programs a pass, decodes the image, reboots and re-tests. That run has
+  not been done. Its last run without fuses, before the cluster split, had
+  no disagreement.
+- **make synth and make pnr.** make synth now synthesizes tj_collar at its
+  largest geometry, tj_cluster at 32 memories and tj_top at 32 clusters.
+  Only tj_collar and tj_cluster have been run (see the README). tj_top has
+  not, and make pnr is not written.
+- **Murphi model.** make model runs outside CI. Its liveness check shows a
+  good state can always be reached, not that it will be, and stray beats
+  are injected only in runs without resets, because with resets the check
+  ran past five minutes.
 
-- **CI time.** A full ``make ci`` took 25 minutes on eight cores against an
-  aim of ten, because every mutant row rebuilds its testbench. Lint,
-  elaboration and the tests alone took about ten.
+Targets missed
+--------------
+
+- **CI time.** A clean-clone ``.ci/run`` took 19 minutes 55 seconds on
+  eight cores (100 CPU minutes), against the aim of 15. Most of it is ten
+  top-level Verilator builds (the small and mix configurations in both
+  builds) and the 30 mutant rebuilds. The run restricted to two cores,
+  which must pass within 60 minutes, has not been measured. From the CPU
+  time it would take about 50 minutes with perfect use of both cores, so
+  it is at risk.
+- **Full-size configuration in CI.** Not met, see above. The 32 x 32 build
+  does not fit CI's time.
 
 Weaknesses found by reasoning
 -----------------------------
 
+- **Handshake hold against a slow tck.** After a reset, each side of
+  tj_handshake trusts the other side's echo after a fixed hold of 32 of its
+  own cycles. Against a stopped or very slow tck that hold cannot cover
+  three tck cycles. Our argument is that an early echo can only be one the
+  peer raised while idle, so only a request started after the reset can
+  get through and nothing is replayed. The unit and top-level tests did not
+  show a replay, but the argument is not proved.
+- **NETWORK polling.** Every NETWORK scan with a SIB open writes ENABLE
+  again, so back-to-back polling scans keep STALE at 1. With 24 tck cycles
+  in Run-Test/Idle between scans the written mask is seen. The
+  specification does not state a minimum gap yet.
+- **REGACC cut off by a clk reset after its clk side finished.** Whether
+  the access then reads back as LOST is not specified, and the tests
+  accept either answer.
+- **Link pipe reset alone.** A link pipe that leaves reset before both of
+  its ends enter theirs can join the first beat of one message to the
+  second beat of another, and the receiver acts on it until its own reset.
+  The specification says a pipe is never reset alone, which the integrator
+  must keep.
+- **Cluster answer time to DN_SYNC.** The hub's LINK_DRAIN (32 cycles)
+  assumes the cluster answers a DN_SYNC sent before a hub reset within
+  about LINK_DRAIN - Sd - Su - 2 cycles. Otherwise the hub takes a stale
+  UP_READY and later flags the real one as a fault. No bound on the
+  cluster's answer time is specified. link_double_hub_reset passes.
+- **Out-of-order records.** The loader drops a record that arrives after
+  its slot has been shifted, as its specification says. The model's merge
+  keeps it. Only a hand-made fuse image can hold such a record, because the
+  fuse controller writes records in chain order.
+- **Refused DN_LAUNCH answers.** A cluster keeps one pending refused
+  UP_DONE. Two refused launches before the first answer leaves would give
+  one answer. The hub never sends a second launch before the first is
+  answered, so only injected beats can reach this.
+- **Boot staging.** The loader's fuse-data staging (slot buffers, stream
+  windows, walk window, record pipeline) is 2,787 bits at 32 clusters,
+  inside the 4 kbit allowed. Counting every flop of the loader, control
+  included, it holds 4,547.
+- **START while an APB chain is open.** START is now refused with ERR_BUSY
+  while an APB chain access is open, where the earlier specification let
+  the run start, because the cluster refuses a launch while its chain is
+  open.
+- **Cluster reset alone.** A cluster reset clears that cluster's repairs,
+  and the hub only flags ERR_LINK. Software must reload the cluster's chain
+  and release it.
+- **Real-power check after a hub reset alone.** After a hub reset alone,
+  groups of the earlier run keep running until the new DN_SYNC aborts
+  them, without a reservation in the new hub. The testbench's power check
+  counts those clusters separately. START is refused until every link is
+  ready, so no new group adds to them.
+- **Byte strobes on fuse registers.** Register accesses reach tj_fuse as
+  whole words, so a FUSE_PULSE write with some PSTRB bits low clears the
+  unstrobed bytes. The specification states this exception.
 - **Scheduler backfill.** A memory whose weight is close to the budget can
   wait a long time while lighter groups of other clusters keep taking the
-  free power. Nothing deadlocks, because those clusters run out of work, but
-  no bound on the wait is specified or tested.
-- **MIX_B margin.** Test time on MIX_B is 112.3% of the bound against a 115%
-  limit. A larger per-group overhead in the cluster or the scheduler would
-  break the target there first.
-- **TRST with TCK stopped.** Both sides of tj_handshake use synchronous
-  resets. A TRST while TCK is stopped does not reach the cell's TCK side, so
-  the TAP must present its reset there synchronously when it is built.
+  free power. Nothing deadlocks, but no bound on the wait is specified or
+  tested.
+- **MIX_B margin.** Test time on MIX_B at two link stages is 112.8% of the
+  bound against a 115% limit. A larger per-group overhead would break the
+  target there first.
 - **March engine.** tj_march has its bound checker and the top-level
   scoreboard, which compares every port operation with the model, but no
   unit testbench of its own.
 - **Gaps between phases.** The number of idle cycles between sections and
-  phases on cl_cmd is not specified at the ports, so only the sequence
-  within a section is checked cycle by cycle.
-
-Architecture
-------------
-
-- **Collars far from tj_top.** The command bus, the response buses and the
-  repair chain are registered only at their two ends, and every memory's
-  158-wire response bus runs to tj_top. A collar placed far from tj_top may
-  not close timing at 400 MHz, and the response latency is fixed, so the
-  integrator cannot add stages. The fix (tj_cluster as its own block placed
-  among its memories, with narrow registered links to tj_top) changes the
-  architecture and waits for a reviewed change.
+  phases on a cluster's cmd_o is not specified, so only the sequence within
+  a section is checked cycle by cycle.
 
 Test failures
 -------------
 
-- **Mutant M12 survives.** The row sets the chain controller's open flag at
-  the start of an open instead of at its end. The flag is only visible in
-  CHAIN_CTRL, and the APB write that opens the chain holds the bus until the
-  open has finished, so no test can read the difference in a build without
-  the TAP. It is not waived, because two rows are waived already, and it
-  needs either a test through the TAP's register access or a proof of
-  equivalence with eqy.
+None in the last run. Earlier runs of the tests marked ``_s4`` ran at zero
+stages, because the run-time stage count was set in an initial block that
+raced with the link interface's own. That is fixed, and they now run at
+four stages.

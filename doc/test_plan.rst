@@ -84,25 +84,58 @@ Top-level tests
      - mix_a, mix_b, mix_c
      - Run time within 115% of the model's lower bound on the three fixed mixes.
 
-Planned tests
--------------
+Link, fuse, boot, TAP and log tests
+-----------------------------------
 
-These belong to units that are not built yet. Each case is specified in ``doc/interface.rst``.
+The tests of ``small.list`` run at 0 and at 4 link stages in each direction (the ``_s4`` entries),
+and the default build's list (``small_full.list``) runs its tests at stage counts from 0 to 4.
+The stage count is chosen at run time, so one build serves every count. The testbench's
+real-power check at the collars runs in every test.
 
-- TAP reset during a fuse program pulse, where the pulse still ends on time.
-- clk reset while a TAP register write is in flight and TCK is stopped or runs slower than the
-  reset: the write must not be replayed after the reset.
-- A refused fuse bit in a pass header: no record is blown, and the pass stays invalid.
-- A refused fuse bit in a record: the pass is invalid by its CRC and the error names the bit.
-- A pass that would overflow the fuse array is refused before any bit is blown.
-- A fuse pass after a group with a VERIFY_FAIL memory captures none of its spares.
-- A later pass adds repairs to a memory that is already repaired.
-- Power-on boot with 1,024 memories and 150 records within 6,000 cycles, and a reset during
-  shifting followed by a reboot.
-- The diagnosis log against the injected fails in order, with exact overflow counting, including
-  an unrepairable memory (no early exit with diagnosis on).
-- One test that drives the TAP from OpenOCD over remote_bitbang.
-- Locks during boot and fuse operations.
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Test
+     - Config
+     - What it checks
+   * - link_resets, link_double_hub_reset, link_chain_reset
+     - small
+     - Per-block reset delays of 0 to 6 cycles and pulses of 1 to 10, hub first or cluster first,
+       with a run, a chain access and result reads in flight and an APB access in the first cycle
+       after each reset. Refusals only while a link is down, a correct run afterwards.
+   * - link_chain_pad, link_program, link_faults, link_cut_launch
+     - small
+     - Chain loads through no-spare pad segments with L + 16 not a multiple of 32, the program copy
+       after a cluster reset, injected unexpected and cut-off messages in both directions.
+   * - power_check
+     - small
+     - A launch injected behind the hub is reported by the check at the collars and by the hub.
+   * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
+     - small_full
+     - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad
+       CRC pass skipped and counted, one cluster's chain broken (LR-4).
+   * - fuse_accumulate, fuse_overflow, fuse_refused_bit, fuse_refused_header
+     - small_full
+     - Later passes add repairs, overflow and a fifth pass refused before any bit, refused record
+       and header bits.
+   * - fuse_chain_mismatch, fuse_chain_late, fuse_locks, fuse_tap_reset, wafer_sort
+     - small_full
+     - Chain length mismatch before and during programming, locks during boot and fuse
+       operations, a TAP reset during a pulse, the wafer-sort flow with image decode and reboot.
+   * - random_chips_fuse
+     - small_full
+     - Seeded chips that program a pass, decode the image, reboot and re-test.
+   * - tap_access, tap_trst, tap_clk_reset, tap_network_run, tap_chain_open, tap_openocd
+     - small_full
+     - IDCODE, BYPASS, REGACC, the SIB network, TRST with tck stopped, a clk reset with a REGACC
+       write in flight, and one session driven from OpenOCD over remote_bitbang.
+   * - diag_order, diag_column, diag_overflow, diag_unrepairable, diag_clear
+     - small_full
+     - The log against the injected fails in order, a fail on every cycle, exact overflow, an
+       unrepairable memory's full log, and the clear.
+
+The full-size boot test (``fullsize_full.boot.list``) is outside CI, see the known-issues list.
 
 Cover points
 ------------

@@ -7,7 +7,7 @@ export DESIGN_NICKNAME = $(TJ_BLOCK)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
-export VERILOG_FILES = $(shell sed -e '/^-f/d' -e 's|^|$(TJ_ROOT)/|' $(TJ_ROOT)/$(TJ_FILES))
+export VERILOG_FILES = $(shell bash $(TJ_ROOT)/syn/block/files.sh $(TJ_FILES))
 export VERILOG_TOP_PARAMS = $(TJ_PARAMS)
 export SDC_FILE = $(TJ_ROOT)/syn/block/constraint.sdc
 

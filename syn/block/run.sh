@@ -13,8 +13,12 @@ export TMPDIR=/tmp TJ_BLOCK=$block TJ_FILES=$files TJ_PARAMS=$params
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" NUM_CORES="$(nproc)" synth
 
 netlist="$work/results/asap7/$block/base/1_2_yosys.v"
-# the last cell count in the report is the whole hierarchy's
-awk '/^ +[0-9]+ +[0-9.]+ cells$/ { cells = $1; area = $2 } END { print "cells " cells " area " area }' \
+# the whole block's count: the first row of the hierarchy table, or the
+# module's own count when the block has no submodules
+awk '/=== design hierarchy ===/ { in_table = 1 }
+     in_table && !found && /^ +[0-9]+ +[0-9.E+]+ +[A-Za-z_]/ { cells = $1; area = $2; found = 1 }
+     !in_table && /^ +[0-9]+ +[0-9.]+ cells$/ { cells = $1; area = $2 }
+     END { print "cells " cells " area " area }' \
   "$work/reports/asap7/$block/base/synth_stat.txt" | tee "$work/summary.txt"
 # The ASAP7 SIMPLE library raises warning 1212 on every output-port timing group.
 NETLIST="$netlist" SDC="$here/constraint.sdc" sta -no_init -exit "$here/sta.tcl" 2>&1 |

@@ -3,32 +3,37 @@
 Trujillo-BISR is a memory built-in self-test and self-repair subsystem for up
 to 1,024 embedded SRAMs in up to 32 clusters, each memory with up to four
 spare rows and two spare columns. It marches the memories at speed, analyzes
-their failing words in hardware with an exhaustive word-level analyzer, and
-applies the repairs at once as soft repair. Repairs are read and loaded over
-one repair chain per cluster.
+their failing words in hardware with an exhaustive word-level analyzer,
+applies the repairs at once as soft repair, records them in a 4,096-bit eFuse
+store over up to four passes and loads them back at every power-on.
 
-All logic runs on one 400 MHz clock, with APB4 synchronous to it. Each memory
-has a collar (`tj_collar`) placed next to it, outside `tj_top`. The memories
-and the eFuse array are testbench models. The interface, registers and
-algorithms are specified in `doc/interface.rst`.
+All logic runs on one 400 MHz clock, with APB4 synchronous to it, except the
+JTAG TAP on its own clock. Each memory has a collar (`tj_collar`) placed next
+to it. The collars of a cluster connect to that cluster's controller
+(`tj_cluster`), its own block placed among its memories, and each cluster
+reaches the hub (`tj_top`) over a narrow registered link with 0 to 4
+`tj_link_pipe` stages per direction. The memories and the eFuse array are
+testbench models. Ports, links, registers and algorithms are specified in
+`doc/interface.rst`.
 
 ```
-                  +---------+      +----------+
-  APB4 ---------->|         |      |          |
-                  | tj_regs |<---->| tj_sched |<----> [tj_diag]
-  JTAG -> [tj_tap]|         |      |          |
-                  +---------+      +----------+
-                                        |  launch, results, power
-  eFuse <-> [tj_fuse] <-> [tj_boot]     |
-                              |         |
-  +---------------------------v---------v---------+
-  | tj_cluster (one per cluster)                  |
-  |   tj_march   ---> command bus ----------------+---> tj_collar ---> SRAM
-  |   tj_bira x4 <--- registered lane mux <-------+---- tj_collar
-  |   tj_rchain  ---> repair chain -------------->+<--> tj_collar shadow registers
-  +-----------------------------------------------+
-                     tj_top                          one collar per memory
-  [ ] not built yet
+  JTAG --> tj_tap ==(handshake)==+
+  APB4 ---------------------> tj_regs <--> tj_sched <--> tj_diag (512-entry log)
+                                 |            |
+  eFuse <--> tj_fuse <--> tj_boot|            |  launch, results, power
+                                 |            |
+               +-----------------+------------+-----------------+
+               | hub link port x N_CLUSTERS (tj_top ends here)  |
+               +-------------------------+-----------------------+
+                                         | link: 40-bit beats + chain bit per direction
+                               tj_link_pipe (0 to 4 stages each way)
+                                         |
+  +--------------------------------------v--------------------------------------+
+  | tj_cluster x N_CLUSTERS: link port, program copy, group sequencer           |
+  |   tj_march  ---> command bus ---------------------------> tj_collar ---> SRAM |
+  |   tj_bira x4 <--- lane register <--- responses <-------- tj_collar           |
+  |   tj_rchain ---> repair chain --------------------------> collar shadows    |
+  +-----------------------------------------------------------------------------+
 ```
 
 ## Features
@@ -42,23 +47,32 @@ algorithms are specified in `doc/interface.rst`.
   any number of failing bits, must-repair handling, early exit, and
   replacement of committed spares that have gone bad.
 - Soft repair, verify and retry rounds that drop spares failing only in use.
-- Scheduler that launches groups across clusters within a power budget.
+- Scheduler that launches groups across clusters within a power budget, with
+  each group's power held from its launch message to its completion message.
+- Hub-cluster links with a start handshake (epochs, retry, cluster reset
+  detection), fault reporting and no dependence on the stage count. The
+  protocol is model-checked with Murphi (`make model`).
 - Repair chain per cluster with a marker check of length and connectivity,
-  and APB access for loading repairs from boot flash.
+  shifted by the hub over the link, and APB access for loading repairs from
+  boot flash.
+- eFuse controller with triple-count headers, CRC-16 passes, overflow
+  refusal before any bit is blown, timed program pulses with read-back, and
+  commit of the programmed spares.
+- Power-on loader that checks every pass, merges up to four passes and shifts
+  all chains in parallel from per-cluster slot buffers.
+- IEEE 1149.1 TAP with register access and an IEEE 1687-style network of one
+  segment-insertion bit per cluster.
+- Fail log of 512 raw failing words with an exact overflow count.
 - APB4 registers with a 16-entry memory type table. The C header is
   `include/tj_regs.h`.
-
-Not built yet: the JTAG TAP and IEEE 1687-style network (`tj_tap`), the fuse
-controller (`tj_fuse`), the boot loader (`tj_boot`) and the diagnosis log
-(`tj_diag`). See `doc/known_issues.rst`.
 
 ## Directory layout
 
 | Path | Contents |
 |---|---|
-| `rtl/` | RTL, file lists (`tj_min.f`, `tj_full.f`, `tj_collar.f`, `tj_chk.f`) |
+| `rtl/` | RTL, file lists (`tj_min.f`, `tj_full.f`, `tj_collar.f`, `tj_chk.f`, `tj_chk_full.f`) |
 | `rtl/chk/` | Assertion checkers bound to the units |
-| `dv/model/` | Transaction-level model and the exhaustive repair solver |
+| `dv/model/` | Transaction-level model, the exhaustive repair solver and the Murphi link model |
 | `dv/tb/` | Top-level testbench, memory model and tests |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Test lists and the known-failure list |
@@ -69,23 +83,25 @@ controller (`tj_fuse`), the boot loader (`tj_boot`) and the diagnosis log
 
 ## Build and test
 
-The flow needs Verilator 5.052, slang, Yosys with `read_slang`, GNU make and
-Python 3.
+The flow needs Verilator 5.052, slang, Yosys with `read_slang`, GNU make,
+Python 3, ccache and OpenOCD. `make model` also needs rumur, and the
+synthesis targets need the OpenROAD flow scripts in `$FLOW_HOME`.
 
 ```
-make lint     # Verilator -Wall and slang on the reduced build and the collar
+make lint     # Verilator -Wall and slang on both builds, the cluster, the collar and the link pipe
 make elab     # Yosys: no latch, loop, undriven or multiply driven net
-make test     # every unit and top-level test
+make test     # every unit and top-level test, on both builds
 make mutants  # the mutant table, each row against its test
-make accept   # 2,000 seeded chips against the model and the solver (outside CI, about 40 minutes)
-make full-count  # 32 clusters of two memories (outside CI, its build takes about 20 minutes)
+make model    # Murphi model of the hub-cluster link (outside CI)
+make accept   # 2,000 seeded chips against the model and the solver (outside CI)
+make synth    # tj_collar, tj_cluster and tj_top through synthesis and timing (outside CI)
 ```
 
-CI runs `bash .ci/run`, which checks the tools and calls `make ci` (lint, elaboration, tests and
-mutants). Results
-are written under `build/`, and the last line of a run counts passes and
-failures. Tests listed in `dv/tests/cases/known_failures.list` are expected to
-fail and are also listed in `doc/known_issues.rst`.
+CI runs `bash .ci/run`, which installs what is missing and calls `make ci`
+(lint, elaboration, tests and mutants). Results are written under `build/`,
+and the last line of a run counts passes and failures. Tests listed in
+`dv/tests/cases/known_failures.list` are expected to fail and are also listed
+in `doc/known_issues.rst`.
 
 ## Build options
 
@@ -98,24 +114,28 @@ fail and are also listed in `doc/known_issues.rst`.
 A left-out unit keeps its ports, drives them idle and its registers read
 zero. Without the TAP the chip is reached over APB only. Without fuses,
 repairs are loaded over the APB chain access and released with
-`CTRL.RELEASE`. The default build does not elaborate until the four missing
-units are built, so CI builds only the reduced build (all three options off).
+`CTRL.RELEASE`. CI tests the default build and the build with all three
+options off.
 
 ## Measured results
 
-Figures from the fixed-seed runs of `make test` and from `make synth-bira`. The analyzer timing is
-taken after synthesis and before placement, with an ideal clock, 500 ps input and output delays and
-the reset excluded, so it is an early figure and not a sign-off result.
+Figures from the fixed-seed runs of `make test` and from the synthesis
+targets. Timing is taken after synthesis and before placement at the slow
+corner, with the reset excluded, so it is an early figure and not a sign-off
+result. Test time is measured with two link stages in each direction.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | March fill, 10N march on 8,192 x 144 mux 16 | at least 99.9% of cycles | 100% (81,920 operations in 81,920 cycles) | `make test` (march_fill) |
-| Test time, MIX_A | at most 115% of the model's bound | 103.6% (5,305 against 5,120 cycles) | `make test` (test_time) |
-| Test time, MIX_B | at most 115% of the model's bound | 112.3% (18,405 against 16,384 cycles) | `make test` (test_time) |
-| Test time, MIX_C | at most 115% of the model's bound | 105.5% (72,175 against 68,438 cycles) | `make test` (test_time) |
-| tj_bira setup slack at 400 MHz, ASAP7 slow corner | no negative slack | +884 ps before placement | `make synth-bira` |
-| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements | `make accept` |
-| Full cluster count, 32 clusters of two memories | every test passes | 6 of 6 pass (run one by one with the target's build flags; the target has not been run end to end) | `make full-count` |
-| Timing of the full design at 400 MHz | no negative slack | not run | `make synth` (not written yet) |
+| Test time, MIX_A | at most 115% of the model's bound | 104.0% (5,327 against 5,120 cycles) | `make test` (test_time) |
+| Test time, MIX_B | at most 115% of the model's bound | 112.8% (18,482 against 16,384 cycles) | `make test` (test_time) |
+| Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,251 against 68,438 cycles) | `make test` (test_time) |
+| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 2,881 and 2,889 cycles with chain models in place of the clusters; not measured at the top level | `make test` (unit_boot budget_1, budget_2) |
+| Boot staging | at most 4 kbit | 2,787 bits of fuse data at 32 clusters | count from the RTL |
+| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements, in the last run before the cluster split; not run since | `make accept` |
+| tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
+| tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,515 cells, +1,447 ps | `make synth-collar` |
+| tj_cluster at 32 memories | no negative slack | 163,131 cells, +1,288 ps | `make synth-cluster` |
+| tj_top at 32 clusters, every option on | no negative slack | not run | `make synth-top` |
 | Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
-| Boot to repair-done, 1,024 memories, 150 records | at most 6,000 cycles | not built | |
+| CI time on eight cores | at most 15 minutes | 19 min 55 s (not met) | `.ci/run` |
