@@ -36,8 +36,10 @@ Checks not in CI yet
   no disagreement.
 - **make synth and make pnr.** make synth now synthesizes tj_collar at its
   largest geometry, tj_cluster at 32 memories and tj_top at 32 clusters.
-  Only tj_collar and tj_cluster have been run (see the README). tj_top has
-  not, and make pnr is not written.
+  tj_collar and tj_cluster have been run (see the README) and meet 400 MHz
+  before placement. tj_top at 32 clusters has no result: its synthesis
+  stopped in Yosys's proc step, which ran for over 20 minutes before we
+  ended it. make pnr is not written.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check
@@ -46,8 +48,9 @@ Checks not in CI yet
 Targets missed
 --------------
 
-- **CI time.** A clean-clone ``.ci/run`` took 19 minutes 55 seconds on
-  eight cores (100 CPU minutes), against the aim of 15. Most of it is ten
+- **CI time.** Two clean-clone ``.ci/run`` runs took 19 minutes 55 seconds
+  and 18 minutes 40 seconds on eight cores (about 95 to 100 CPU minutes),
+  against the aim of 15. Most of it is ten
   top-level Verilator builds (the small and mix configurations in both
   builds) and the 30 mutant rebuilds. The run restricted to two cores,
   which must pass within 60 minutes, has not been measured. From the CPU

@@ -6,8 +6,13 @@ export DESIGN_NICKNAME = $(TJ_BLOCK)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# loops over every memory of 32 clusters go past slang's default unroll limit
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_HIERARCHICAL = 1
-export VERILOG_FILES = $(shell bash $(TJ_ROOT)/syn/block/files.sh $(TJ_FILES))
+# The macro's simulation model gives slang its ports, and the flow keeps the
+# macro itself as a black box because its Liberty view is in ADDITIONAL_LIBS.
+export VERILOG_FILES = $(shell bash $(TJ_ROOT)/syn/block/files.sh $(TJ_FILES)) \
+                       $(TJ_ROOT)/dv/model/fakeram7_256x32.sv
 export VERILOG_TOP_PARAMS = $(TJ_PARAMS)
 export SDC_FILE = $(TJ_ROOT)/syn/block/constraint.sdc
 
