@@ -26,8 +26,10 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique", "-O2", "-fno-inline",
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 TEST_TIMEOUT = 900
 BUILD_TIMEOUT = 3600
+COVERAGE_MIN = 90.0
 
 
 def read_list(path):
@@ -68,11 +70,12 @@ def benches(suite=""):
         yield f"top_{name}", tb_files, "tb_top", extra, read_list(tests_file)
 
 
-def compile_bench(build, name, files, top, extra, threads):
+def compile_bench(build, name, files, top, extra, threads, coverage=False):
     mdir = build / name
     mdir.mkdir(parents=True, exist_ok=True)
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
     # configuration arguments come first: they name the RTL file list that the testbench packages need
-    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(threads), "--build-jobs", str(threads),
+    cmd = ["verilator", *flags, "-j", str(threads), "--build-jobs", str(threads),
            "-Mdir", str(mdir), "-o", "sim", "--top-module", top, *extra, "-f", str(files.relative_to(ROOT))]
     env = dict(os.environ)
     if shutil.which("ccache"):
@@ -81,7 +84,7 @@ def compile_bench(build, name, files, top, extra, threads):
     return name, code == 0 and (mdir / "sim").exists(), secs
 
 
-def run_test(build, bench, test, timeout=TEST_TIMEOUT):
+def run_test(build, bench, test, timeout=TEST_TIMEOUT, coverage=False):
     name, *plusargs = test
     seed = "1"
     for arg in plusargs:
@@ -89,6 +92,8 @@ def run_test(build, bench, test, timeout=TEST_TIMEOUT):
             seed = arg.split("=", 1)[1]
     log = build / bench / f"{name}.log"
     cmd = [str(build / bench / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{build / bench / name}.cov.dat")
     code, secs = run(cmd, log, timeout)
     text = log.read_text(errors="replace")
     passed = code == 0 and re.search(r"^TEST PASSED", text, re.M) and not re.search(
@@ -150,6 +155,79 @@ class Scheduler:
             self.cond.notify_all()
 
 
+# COVERAGE
+def coverage_records(path):
+    """(type, hierarchy, comment, count) of every record in a Verilator coverage file."""
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        yield fields.get("t", ""), fields.get("h", ""), fields.get("o", ""), int(match.group(2))
+
+
+def point_hits(records, name):
+    """Counts of the records at or below a named node, by comment or by hierarchy path."""
+    parts = name.split(".")
+    hits = []
+    for kind, hier, comment, count in records:
+        if kind not in ("user", "covergroup"):
+            continue
+        path = hier.split(".")
+        if comment == name or any(path[i:i + len(parts)] == parts for i in range(len(path))):
+            hits.append(count)
+    return hits
+
+
+def coverage_report(build, data_files):
+    """Merge the tests' coverage, then check lines and branches of rtl/ and the listed cover points."""
+    out = build / "coverage"
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "coverage.log"
+    merged, info, rtl_info = out / "merged.dat", out / "all.info", out / "rtl.info"
+    steps = [
+        ["verilator_coverage", "--write", str(merged), *map(str, data_files)],
+        ["verilator_coverage", "--write-info", str(info), str(merged)],
+        ["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1", str(merged)],
+        ["lcov", "--branch-coverage", "--extract", str(info), "rtl/*", "-o", str(out / "rtl_chk.info")],
+        ["lcov", "--branch-coverage", "--remove", str(out / "rtl_chk.info"), "rtl/chk/*", "-o", str(rtl_info)],
+        ["lcov", "--branch-coverage", "--summary", str(rtl_info)],
+    ]
+    results = []
+    text = summary = ""
+    ok = bool(data_files) and all(shutil.which(step[0]) for step in steps)
+    for step in steps if ok else []:
+        proc = subprocess.run(step, cwd=ROOT, capture_output=True, text=True)
+        summary = proc.stdout + proc.stderr
+        text += f"$ {' '.join(step[:3])} ...\n{summary}"
+        if proc.returncode != 0:
+            ok = False
+            break
+    log.write_text(text if ok else text + "\ncoverage merge failed or a tool is missing\n")
+    for kind in ("lines", "branches"):
+        match = re.search(rf"^\s*{kind}\.+: ([\d.]+)% \((\d+) of (\d+)", summary, re.M) if ok else None
+        figure = float(match.group(1)) if match else 0.0
+        if match:
+            print(f"coverage {kind}: {figure:.1f}% ({match.group(2)} of {match.group(3)}), minimum {COVERAGE_MIN:.0f}%")
+        results.append((f"coverage/{kind}", bool(match) and figure >= COVERAGE_MIN, 0.0, log))
+
+    # every listed cover point has at least one hit in every bin below it
+    points_file = CASES / "cover_points.list"
+    names = [entry[0] for entry in read_list(points_file)] if points_file.exists() else []
+    records = list(coverage_records(merged)) if ok else []
+    missed = []
+    for name in names:
+        hits = point_hits(records, name)
+        if not hits or min(hits) == 0:
+            missed.append(f"{name} ({'not found' if not hits else f'{hits.count(0)} of {len(hits)} bins without a hit'})")
+    with open(log, "a") as out_log:
+        out_log.write(f"cover points: {len(names) - len(missed)} of {len(names)} hit\n")
+        out_log.writelines(f"missed: {line}\n" for line in missed)
+    print(f"cover points: {len(names) - len(missed)} of {len(names)} hit", flush=True)
+    results.append(("coverage/points", ok and bool(names) and not missed, 0.0, log))
+    return results
+
+
 def make_check(target, build):
     log = build / f"{target}.log"
     code, secs = run(["make", "--no-print-directory", f"BUILD={build}", target], log, BUILD_TIMEOUT)
@@ -164,6 +242,9 @@ def main():
     parser.add_argument("--elab", action="store_true")
     parser.add_argument("--tests", action="store_true")
     parser.add_argument("--mutants", action="store_true")
+    parser.add_argument("--formal", action="store_true")
+    parser.add_argument("--coverage", action="store_true", help="build with coverage and check it after the tests")
+    parser.add_argument("--coverage-build", action="store_true", help="build with coverage, no check")
     parser.add_argument("--filter", default="")
     parser.add_argument("--only", default="", help="one test, as bench/test")
     parser.add_argument("--suite", default="", help="run the <config>.<suite>.list lists instead")
@@ -184,6 +265,8 @@ def main():
         checks += ["lint-min", "lint-full", "lint-cluster", "lint-collar", "lint-pipe"]
     if args.elab:
         checks += ["elab-min", "elab-full", "elab-cluster", "elab-collar"]
+    if args.formal:
+        checks += ["formal"]
     check_jobs = [pool.submit(PRIORITY_CHECK, 1, make_check, target, build) for target in checks]
 
     selected = []
@@ -197,12 +280,14 @@ def main():
 
     # A build queues its bench's tests before it returns, so they are known once it is done.
     def build_and_queue(name, files, top, extra, tests):
-        bench, ok, secs = compile_bench(build, name, files, top, extra, threads)
+        bench, ok, secs = compile_bench(build, name, files, top, extra, threads,
+                                        args.coverage or args.coverage_build)
         print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
         with lock:
             for test in tests:
                 if ok:
-                    test_jobs[(name, test[0])] = pool.submit(PRIORITY_TEST, 1, run_test, build, name, test, args.timeout)
+                    test_jobs[(name, test[0])] = pool.submit(PRIORITY_TEST, 1, run_test, build, name, test, args.timeout,
+                                                              args.coverage)
                 else:
                     test_jobs[(name, test[0])] = done_future((f"{name}/{test[0]}", False, 0.0,
                                                               build / name / "compile.log"))
@@ -219,7 +304,8 @@ def main():
         waived_file = ROOT / "dv" / "mutants" / "waived.list"
         waived = {entry[0]: " ".join(entry[1:]) for entry in read_list(waived_file)} if waived_file.exists() else {}
         for row in mutants.load_rows():
-            mutant_jobs.append(pool.submit(PRIORITY_MUTANT, 2, mutants.run_row, row, build / "mutants", 2))
+            mutant_jobs.append(pool.submit(PRIORITY_MUTANT, 2, mutants.run_row, row, build / "mutants", 2,
+                                           args.coverage))
 
     for job in compile_jobs:
         job.result()
@@ -228,6 +314,9 @@ def main():
     for name, _, _, _, tests in selected:
         for test in tests:
             results.append(test_jobs[(name, test[0])].result())
+    if args.coverage:
+        data = [build / name / f"{test[0]}.cov.dat" for name, _, _, _, tests in selected for test in tests]
+        results += coverage_report(build, [path for path in data if path.exists()])
     for job in mutant_jobs:
         row, outcome = job.result()
         log = build / "mutants" / row["id"] / "run.log"

@@ -58,13 +58,15 @@ def locate(row, lines):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_row(row, build, jobs):
+def run_row(row, build, jobs, coverage=False):
     """Killed only by a failing test: a build error or a wall-clock time-out is no kill."""
     work = build / row["id"]
     if not apply(row, work):
         return row, "line gone"
+    # the same build flags as the run that called us, so the compiler cache serves unchanged modules
     proc = subprocess.run([sys.executable, "dv/run.py", "--build", "build", "--jobs", str(jobs), "--tests",
-                           "--only", row["test"]], cwd=work, capture_output=True, text=True)
+                           "--only", row["test"], *(["--coverage-build"] if coverage else [])], cwd=work,
+                          capture_output=True, text=True)
     (work / "run.log").write_text(proc.stdout + proc.stderr)
     bench, test = row["test"].split("/", 1)
     if "compile " + bench + ": FAILED" in proc.stdout:
