@@ -21,5 +21,6 @@ dv/tb/tj_mem_model.sv
 dv/tb/tb_power_check.sv
 dv/tb/tb_env_pkg.sv
 dv/tb/tb_tests_pkg.sv
+dv/tb/tb_cover.sv
 dv/tb/tb_top.sv
 dv/tb/tb_jtag_bitbang.c
