@@ -33,6 +33,15 @@ module tb_cover_hub
     input logic [N_CLUSTERS-1:0][    LINK_W:0]   link_up_data
 );
 
+  // Registers start random, so no point counts until the first reset has reached them.
+  logic armed;
+
+  initial begin
+    armed = 1'b0;
+    repeat (4) @(posedge clk);
+    armed = 1'b1;
+  end
+
   // REGISTER MAP
   localparam logic [15:0] A_CTRL = 16'h0008;
   localparam logic [15:0] A_STATUS = 16'h000C;
@@ -412,179 +421,179 @@ module tb_cover_hub
   end
 
   // APB ACCESS CASES
-  cov_pslverr_unmapped: cover property (@(posedge clk) ev_unmapped);
-  cov_pslverr_read_only: cover property (@(posedge clk) ev_read_only);
-  cov_pslverr_locked_run: cover property (@(posedge clk) ev_locked_run);
-  cov_pslverr_locked_boot: cover property (@(posedge clk) ev_locked_boot);
-  cov_pslverr_locked_fuse: cover property (@(posedge clk) ev_locked_fuse);
-  cov_pslverr_chain_busy: cover property (@(posedge clk) ev_chain_busy);
-  cov_pslverr_chain_command: cover property (@(posedge clk) ev_chain_command);
-  cov_pslverr_chain_link_down: cover property (@(posedge clk) ev_chain_link_down);
-  cov_pslverr_chain_link_lost: cover property (@(posedge clk) ev_chain_link_lost);
-  cov_pslverr_result_link_down: cover property (@(posedge clk) ev_result_link_down);
-  cov_pslverr_result_link_lost: cover property (@(posedge clk) ev_result_link_lost);
-  cov_pslverr_start_busy: cover property (@(posedge clk) ev_start_busy);
-  cov_pslverr_start_chain_open: cover property (@(posedge clk) ev_start_chain_open);
-  cov_pslverr_start_link: cover property (@(posedge clk) ev_start_link);
-  cov_pslverr_start_config: cover property (@(posedge clk) ev_start_config);
-  cov_pslverr_release_boot: cover property (@(posedge clk) ev_release_boot);
-  cov_pslverr_not_built: cover property (@(posedge clk) ev_not_built);
-  cov_pslverr_fuse_program_busy: cover property (@(posedge clk) ev_fuse_program_busy);
-  cov_pslverr_fuse_program_link: cover property (@(posedge clk) ev_fuse_program_link);
-  cov_pslverr_fuse_program_pulse: cover property (@(posedge clk) ev_fuse_program_pulse);
-  cov_pslverr_fuse_window: cover property (@(posedge clk) ev_fuse_window);
-  cov_pslverr_diag_window: cover property (@(posedge clk) ev_diag_window);
-  cov_apb_first_cycle: cover property (@(posedge clk) rst_n && first_cycle && psel);
-  cov_start_abort_idle: cover property (@(posedge clk) ev_start_abort_idle);
-  cov_abort_idle: cover property (@(posedge clk) ev_abort_idle);
-  cov_release: cover property (@(posedge clk) ev_release);
-  cov_enable_in_run: cover property (@(posedge clk) ev_enable_in_run);
-  cov_result_in_run: cover property (@(posedge clk) ev_result_in_run);
-  cov_error_clear: cover property (@(posedge clk) ev_error_clear);
-  cov_irq: cover property (@(posedge clk) rst_n && irq);
+  cov_pslverr_unmapped: cover property (@(posedge clk) armed && ev_unmapped);
+  cov_pslverr_read_only: cover property (@(posedge clk) armed && ev_read_only);
+  cov_pslverr_locked_run: cover property (@(posedge clk) armed && ev_locked_run);
+  cov_pslverr_locked_boot: cover property (@(posedge clk) armed && ev_locked_boot);
+  cov_pslverr_locked_fuse: cover property (@(posedge clk) armed && ev_locked_fuse);
+  cov_pslverr_chain_busy: cover property (@(posedge clk) armed && ev_chain_busy);
+  cov_pslverr_chain_command: cover property (@(posedge clk) armed && ev_chain_command);
+  cov_pslverr_chain_link_down: cover property (@(posedge clk) armed && ev_chain_link_down);
+  cov_pslverr_chain_link_lost: cover property (@(posedge clk) armed && ev_chain_link_lost);
+  cov_pslverr_result_link_down: cover property (@(posedge clk) armed && ev_result_link_down);
+  cov_pslverr_result_link_lost: cover property (@(posedge clk) armed && ev_result_link_lost);
+  cov_pslverr_start_busy: cover property (@(posedge clk) armed && ev_start_busy);
+  cov_pslverr_start_chain_open: cover property (@(posedge clk) armed && ev_start_chain_open);
+  cov_pslverr_start_link: cover property (@(posedge clk) armed && ev_start_link);
+  cov_pslverr_start_config: cover property (@(posedge clk) armed && ev_start_config);
+  cov_pslverr_release_boot: cover property (@(posedge clk) armed && ev_release_boot);
+  cov_pslverr_not_built: cover property (@(posedge clk) armed && ev_not_built);
+  cov_pslverr_fuse_program_busy: cover property (@(posedge clk) armed && ev_fuse_program_busy);
+  cov_pslverr_fuse_program_link: cover property (@(posedge clk) armed && ev_fuse_program_link);
+  cov_pslverr_fuse_program_pulse: cover property (@(posedge clk) armed && ev_fuse_program_pulse);
+  cov_pslverr_fuse_window: cover property (@(posedge clk) armed && ev_fuse_window);
+  cov_pslverr_diag_window: cover property (@(posedge clk) armed && ev_diag_window);
+  cov_apb_first_cycle: cover property (@(posedge clk) armed && rst_n && first_cycle && psel);
+  cov_start_abort_idle: cover property (@(posedge clk) armed && ev_start_abort_idle);
+  cov_abort_idle: cover property (@(posedge clk) armed && ev_abort_idle);
+  cov_release: cover property (@(posedge clk) armed && ev_release);
+  cov_enable_in_run: cover property (@(posedge clk) armed && ev_enable_in_run);
+  cov_result_in_run: cover property (@(posedge clk) armed && ev_result_in_run);
+  cov_error_clear: cover property (@(posedge clk) armed && ev_error_clear);
+  cov_irq: cover property (@(posedge clk) armed && rst_n && irq);
 
   // ERROR CODES
-  cov_error_busy: cover property (@(posedge clk) ev_error_code[ERR_BUSY]);
-  cov_error_config: cover property (@(posedge clk) ev_error_code[ERR_CONFIG]);
-  cov_error_chain: cover property (@(posedge clk) ev_error_code[ERR_CHAIN]);
-  cov_error_fuse_full: cover property (@(posedge clk) ev_error_code[ERR_FUSE_FULL]);
-  cov_error_fuse_bit: cover property (@(posedge clk) ev_error_code[ERR_FUSE_BIT]);
-  cov_error_fuse_crc: cover property (@(posedge clk) ev_error_code[ERR_FUSE_CRC]);
-  cov_error_not_built: cover property (@(posedge clk) ev_error_code[ERR_NOT_BUILT]);
-  cov_error_link: cover property (@(posedge clk) ev_error_code[ERR_LINK]);
+  cov_error_busy: cover property (@(posedge clk) armed && ev_error_code[ERR_BUSY]);
+  cov_error_config: cover property (@(posedge clk) armed && ev_error_code[ERR_CONFIG]);
+  cov_error_chain: cover property (@(posedge clk) armed && ev_error_code[ERR_CHAIN]);
+  cov_error_fuse_full: cover property (@(posedge clk) armed && ev_error_code[ERR_FUSE_FULL]);
+  cov_error_fuse_bit: cover property (@(posedge clk) armed && ev_error_code[ERR_FUSE_BIT]);
+  cov_error_fuse_crc: cover property (@(posedge clk) armed && ev_error_code[ERR_FUSE_CRC]);
+  cov_error_not_built: cover property (@(posedge clk) armed && ev_error_code[ERR_NOT_BUILT]);
+  cov_error_link: cover property (@(posedge clk) armed && ev_error_code[ERR_LINK]);
 
   // VERDICTS AND RESULT RECORDS
-  cov_verdict_not_tested: cover property (@(posedge clk) ev_verdict[VERDICT_NOT_TESTED]);
-  cov_verdict_pass: cover property (@(posedge clk) ev_verdict[VERDICT_PASS]);
-  cov_verdict_repaired: cover property (@(posedge clk) ev_verdict[VERDICT_REPAIRED]);
-  cov_verdict_unrepairable: cover property (@(posedge clk) ev_verdict[VERDICT_UNREPAIRABLE]);
-  cov_verdict_verify_fail: cover property (@(posedge clk) ev_verdict[VERDICT_VERIFY_FAIL]);
-  cov_verdict_skipped: cover property (@(posedge clk) ev_verdict[VERDICT_SKIPPED]);
-  cov_verdict_aborted: cover property (@(posedge clk) ev_verdict[VERDICT_ABORTED]);
-  cov_verdict_repairable: cover property (@(posedge clk) ev_verdict[VERDICT_REPAIRABLE]);
-  cov_done_pass: cover property (@(posedge clk) ev_done_verdict[VERDICT_PASS]);
-  cov_done_repaired: cover property (@(posedge clk) ev_done_verdict[VERDICT_REPAIRED]);
-  cov_done_unrepairable: cover property (@(posedge clk) ev_done_verdict[VERDICT_UNREPAIRABLE]);
-  cov_done_verify_fail: cover property (@(posedge clk) ev_done_verdict[VERDICT_VERIFY_FAIL]);
-  cov_done_aborted: cover property (@(posedge clk) ev_done_verdict[VERDICT_ABORTED]);
-  cov_done_repairable: cover property (@(posedge clk) ev_done_verdict[VERDICT_REPAIRABLE]);
-  cov_retries_0: cover property (@(posedge clk) ev_retries[0]);
-  cov_retries_1: cover property (@(posedge clk) ev_retries[1]);
-  cov_retries_2: cover property (@(posedge clk) ev_retries[2]);
-  cov_retries_3: cover property (@(posedge clk) ev_retries[3]);
-  cov_retries_4: cover property (@(posedge clk) ev_retries[4]);
-  cov_retries_5: cover property (@(posedge clk) ev_retries[5]);
-  cov_retries_6: cover property (@(posedge clk) ev_retries[6]);
+  cov_verdict_not_tested: cover property (@(posedge clk) armed && ev_verdict[VERDICT_NOT_TESTED]);
+  cov_verdict_pass: cover property (@(posedge clk) armed && ev_verdict[VERDICT_PASS]);
+  cov_verdict_repaired: cover property (@(posedge clk) armed && ev_verdict[VERDICT_REPAIRED]);
+  cov_verdict_unrepairable: cover property (@(posedge clk) armed && ev_verdict[VERDICT_UNREPAIRABLE]);
+  cov_verdict_verify_fail: cover property (@(posedge clk) armed && ev_verdict[VERDICT_VERIFY_FAIL]);
+  cov_verdict_skipped: cover property (@(posedge clk) armed && ev_verdict[VERDICT_SKIPPED]);
+  cov_verdict_aborted: cover property (@(posedge clk) armed && ev_verdict[VERDICT_ABORTED]);
+  cov_verdict_repairable: cover property (@(posedge clk) armed && ev_verdict[VERDICT_REPAIRABLE]);
+  cov_done_pass: cover property (@(posedge clk) armed && ev_done_verdict[VERDICT_PASS]);
+  cov_done_repaired: cover property (@(posedge clk) armed && ev_done_verdict[VERDICT_REPAIRED]);
+  cov_done_unrepairable: cover property (@(posedge clk) armed && ev_done_verdict[VERDICT_UNREPAIRABLE]);
+  cov_done_verify_fail: cover property (@(posedge clk) armed && ev_done_verdict[VERDICT_VERIFY_FAIL]);
+  cov_done_aborted: cover property (@(posedge clk) armed && ev_done_verdict[VERDICT_ABORTED]);
+  cov_done_repairable: cover property (@(posedge clk) armed && ev_done_verdict[VERDICT_REPAIRABLE]);
+  cov_retries_0: cover property (@(posedge clk) armed && ev_retries[0]);
+  cov_retries_1: cover property (@(posedge clk) armed && ev_retries[1]);
+  cov_retries_2: cover property (@(posedge clk) armed && ev_retries[2]);
+  cov_retries_3: cover property (@(posedge clk) armed && ev_retries[3]);
+  cov_retries_4: cover property (@(posedge clk) armed && ev_retries[4]);
+  cov_retries_5: cover property (@(posedge clk) armed && ev_retries[5]);
+  cov_retries_6: cover property (@(posedge clk) armed && ev_retries[6]);
 
   // new spare rows and columns of a found repair
-  cov_repair_r0_c1: cover property (@(posedge clk) ev_repair_pair[0][1]);
-  cov_repair_r0_c2: cover property (@(posedge clk) ev_repair_pair[0][2]);
-  cov_repair_r1_c0: cover property (@(posedge clk) ev_repair_pair[1][0]);
-  cov_repair_r1_c1: cover property (@(posedge clk) ev_repair_pair[1][1]);
-  cov_repair_r1_c2: cover property (@(posedge clk) ev_repair_pair[1][2]);
-  cov_repair_r2_c0: cover property (@(posedge clk) ev_repair_pair[2][0]);
-  cov_repair_r2_c1: cover property (@(posedge clk) ev_repair_pair[2][1]);
-  cov_repair_r2_c2: cover property (@(posedge clk) ev_repair_pair[2][2]);
-  cov_repair_r3_c0: cover property (@(posedge clk) ev_repair_pair[3][0]);
-  cov_repair_r3_c1: cover property (@(posedge clk) ev_repair_pair[3][1]);
-  cov_repair_r3_c2: cover property (@(posedge clk) ev_repair_pair[3][2]);
-  cov_repair_r4_c0: cover property (@(posedge clk) ev_repair_pair[4][0]);
-  cov_repair_r4_c1: cover property (@(posedge clk) ev_repair_pair[4][1]);
-  cov_repair_r4_c2: cover property (@(posedge clk) ev_repair_pair[4][2]);
+  cov_repair_r0_c1: cover property (@(posedge clk) armed && ev_repair_pair[0][1]);
+  cov_repair_r0_c2: cover property (@(posedge clk) armed && ev_repair_pair[0][2]);
+  cov_repair_r1_c0: cover property (@(posedge clk) armed && ev_repair_pair[1][0]);
+  cov_repair_r1_c1: cover property (@(posedge clk) armed && ev_repair_pair[1][1]);
+  cov_repair_r1_c2: cover property (@(posedge clk) armed && ev_repair_pair[1][2]);
+  cov_repair_r2_c0: cover property (@(posedge clk) armed && ev_repair_pair[2][0]);
+  cov_repair_r2_c1: cover property (@(posedge clk) armed && ev_repair_pair[2][1]);
+  cov_repair_r2_c2: cover property (@(posedge clk) armed && ev_repair_pair[2][2]);
+  cov_repair_r3_c0: cover property (@(posedge clk) armed && ev_repair_pair[3][0]);
+  cov_repair_r3_c1: cover property (@(posedge clk) armed && ev_repair_pair[3][1]);
+  cov_repair_r3_c2: cover property (@(posedge clk) armed && ev_repair_pair[3][2]);
+  cov_repair_r4_c0: cover property (@(posedge clk) armed && ev_repair_pair[4][0]);
+  cov_repair_r4_c1: cover property (@(posedge clk) armed && ev_repair_pair[4][1]);
+  cov_repair_r4_c2: cover property (@(posedge clk) armed && ev_repair_pair[4][2]);
 
   // spare rows and columns of the launched type
-  cov_type_r0_c0: cover property (@(posedge clk) ev_launch_spares[0][0]);
-  cov_type_r1_c2: cover property (@(posedge clk) ev_launch_spares[1][2]);
-  cov_type_r2_c1: cover property (@(posedge clk) ev_launch_spares[2][1]);
-  cov_type_r3_c1: cover property (@(posedge clk) ev_launch_spares[3][1]);
-  cov_type_r3_c2: cover property (@(posedge clk) ev_launch_spares[3][2]);
-  cov_type_r4_c0: cover property (@(posedge clk) ev_launch_spares[4][0]);
-  cov_type_r4_c2: cover property (@(posedge clk) ev_launch_spares[4][2]);
+  cov_type_r0_c0: cover property (@(posedge clk) armed && ev_launch_spares[0][0]);
+  cov_type_r1_c2: cover property (@(posedge clk) armed && ev_launch_spares[1][2]);
+  cov_type_r2_c1: cover property (@(posedge clk) armed && ev_launch_spares[2][1]);
+  cov_type_r3_c1: cover property (@(posedge clk) armed && ev_launch_spares[3][1]);
+  cov_type_r3_c2: cover property (@(posedge clk) armed && ev_launch_spares[3][2]);
+  cov_type_r4_c0: cover property (@(posedge clk) armed && ev_launch_spares[4][0]);
+  cov_type_r4_c2: cover property (@(posedge clk) armed && ev_launch_spares[4][2]);
 
   // SCHEDULER AND POWER
-  cov_launch_waited_power: cover property (@(posedge clk) ev_launch_waited);
-  cov_power_full: cover property (@(posedge clk) ev_power_full);
-  cov_launch_four_lanes: cover property (@(posedge clk) ev_launch_four);
-  cov_launch_one_lane: cover property (@(posedge clk) ev_launch_one);
-  cov_launch_diag: cover property (@(posedge clk) ev_launch_diag);
-  cov_launch_spare_only: cover property (@(posedge clk) ev_launch_spare_only);
-  cov_launch_verify_only: cover property (@(posedge clk) ev_launch_verify_only);
+  cov_launch_waited_power: cover property (@(posedge clk) armed && ev_launch_waited);
+  cov_power_full: cover property (@(posedge clk) armed && ev_power_full);
+  cov_launch_four_lanes: cover property (@(posedge clk) armed && ev_launch_four);
+  cov_launch_one_lane: cover property (@(posedge clk) armed && ev_launch_one);
+  cov_launch_diag: cover property (@(posedge clk) armed && ev_launch_diag);
+  cov_launch_spare_only: cover property (@(posedge clk) armed && ev_launch_spare_only);
+  cov_launch_verify_only: cover property (@(posedge clk) armed && ev_launch_verify_only);
 
   // LINK MESSAGES
-  cov_dn_sync: cover property (@(posedge clk) ev_dn_op[DN_SYNC]);
-  cov_dn_elem: cover property (@(posedge clk) ev_dn_op[DN_ELEM]);
-  cov_dn_bg: cover property (@(posedge clk) ev_dn_op[DN_BG]);
-  cov_dn_sections: cover property (@(posedge clk) ev_dn_op[DN_SECTIONS]);
-  cov_dn_launch: cover property (@(posedge clk) ev_dn_op[DN_LAUNCH]);
-  cov_dn_abort: cover property (@(posedge clk) ev_dn_op[DN_ABORT]);
-  cov_dn_clear: cover property (@(posedge clk) ev_dn_op[DN_CLEAR]);
-  cov_dn_mark: cover property (@(posedge clk) ev_dn_op[DN_MARK]);
-  cov_dn_result: cover property (@(posedge clk) ev_dn_op[DN_RESULT]);
-  cov_dn_chain: cover property (@(posedge clk) ev_dn_op[DN_CHAIN]);
-  cov_dn_release: cover property (@(posedge clk) ev_dn_op[DN_RELEASE]);
-  cov_up_hello: cover property (@(posedge clk) ev_up_op[UP_HELLO]);
-  cov_up_ready: cover property (@(posedge clk) ev_up_op[UP_READY]);
-  cov_up_done: cover property (@(posedge clk) ev_up_op[UP_DONE]);
-  cov_up_result: cover property (@(posedge clk) ev_up_op[UP_RESULT]);
-  cov_up_chain: cover property (@(posedge clk) ev_up_op[UP_CHAIN]);
-  cov_up_diag: cover property (@(posedge clk) ev_up_op[UP_DIAG]);
-  cov_up_fault: cover property (@(posedge clk) ev_up_op[UP_FAULT]);
-  cov_fault_opcode: cover property (@(posedge clk) ev_fault_reason[FAULT_OPCODE]);
-  cov_fault_short: cover property (@(posedge clk) ev_fault_reason[FAULT_SHORT]);
-  cov_fault_orphan: cover property (@(posedge clk) ev_fault_reason[FAULT_ORPHAN]);
-  cov_fault_unexpected: cover property (@(posedge clk) ev_fault_reason[FAULT_UNEXPECTED]);
-  cov_link_lost: cover property (@(posedge clk) ev_link_lost);
-  cov_link_lost_running: cover property (@(posedge clk) ev_link_lost_running);
-  cov_link_sync_retry: cover property (@(posedge clk) ev_sync_retry);
-  cov_hub_reset_in_run: cover property (@(posedge clk) ev_hub_reset_run);
+  cov_dn_sync: cover property (@(posedge clk) armed && ev_dn_op[DN_SYNC]);
+  cov_dn_elem: cover property (@(posedge clk) armed && ev_dn_op[DN_ELEM]);
+  cov_dn_bg: cover property (@(posedge clk) armed && ev_dn_op[DN_BG]);
+  cov_dn_sections: cover property (@(posedge clk) armed && ev_dn_op[DN_SECTIONS]);
+  cov_dn_launch: cover property (@(posedge clk) armed && ev_dn_op[DN_LAUNCH]);
+  cov_dn_abort: cover property (@(posedge clk) armed && ev_dn_op[DN_ABORT]);
+  cov_dn_clear: cover property (@(posedge clk) armed && ev_dn_op[DN_CLEAR]);
+  cov_dn_mark: cover property (@(posedge clk) armed && ev_dn_op[DN_MARK]);
+  cov_dn_result: cover property (@(posedge clk) armed && ev_dn_op[DN_RESULT]);
+  cov_dn_chain: cover property (@(posedge clk) armed && ev_dn_op[DN_CHAIN]);
+  cov_dn_release: cover property (@(posedge clk) armed && ev_dn_op[DN_RELEASE]);
+  cov_up_hello: cover property (@(posedge clk) armed && ev_up_op[UP_HELLO]);
+  cov_up_ready: cover property (@(posedge clk) armed && ev_up_op[UP_READY]);
+  cov_up_done: cover property (@(posedge clk) armed && ev_up_op[UP_DONE]);
+  cov_up_result: cover property (@(posedge clk) armed && ev_up_op[UP_RESULT]);
+  cov_up_chain: cover property (@(posedge clk) armed && ev_up_op[UP_CHAIN]);
+  cov_up_diag: cover property (@(posedge clk) armed && ev_up_op[UP_DIAG]);
+  cov_up_fault: cover property (@(posedge clk) armed && ev_up_op[UP_FAULT]);
+  cov_fault_opcode: cover property (@(posedge clk) armed && ev_fault_reason[FAULT_OPCODE]);
+  cov_fault_short: cover property (@(posedge clk) armed && ev_fault_reason[FAULT_SHORT]);
+  cov_fault_orphan: cover property (@(posedge clk) armed && ev_fault_reason[FAULT_ORPHAN]);
+  cov_fault_unexpected: cover property (@(posedge clk) armed && ev_fault_reason[FAULT_UNEXPECTED]);
+  cov_link_lost: cover property (@(posedge clk) armed && ev_link_lost);
+  cov_link_lost_running: cover property (@(posedge clk) armed && ev_link_lost_running);
+  cov_link_sync_retry: cover property (@(posedge clk) armed && ev_sync_retry);
+  cov_hub_reset_in_run: cover property (@(posedge clk) armed && ev_hub_reset_run);
 
   // CHAIN COMMANDS
-  cov_chain_open_all: cover property (@(posedge clk) ev_chain_cmd[LCH_OPEN_ALL]);
-  cov_chain_open_new: cover property (@(posedge clk) ev_chain_cmd[LCH_OPEN_NEW]);
-  cov_chain_open: cover property (@(posedge clk) ev_chain_cmd[LCH_OPEN]);
-  cov_chain_update: cover property (@(posedge clk) ev_chain_cmd[LCH_UPDATE]);
-  cov_chain_close: cover property (@(posedge clk) ev_chain_cmd[LCH_CLOSE]);
-  cov_chain_commit: cover property (@(posedge clk) ev_chain_cmd[LCH_COMMIT]);
-  cov_chain_refused: cover property (@(posedge clk) ev_chain_refused);
-  cov_chain_marker_found: cover property (@(posedge clk) ev_chain_marker_found);
-  cov_chain_marker_missing: cover property (@(posedge clk) ev_chain_marker_missing);
+  cov_chain_open_all: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_OPEN_ALL]);
+  cov_chain_open_new: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_OPEN_NEW]);
+  cov_chain_open: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_OPEN]);
+  cov_chain_update: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_UPDATE]);
+  cov_chain_close: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_CLOSE]);
+  cov_chain_commit: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_COMMIT]);
+  cov_chain_refused: cover property (@(posedge clk) armed && ev_chain_refused);
+  cov_chain_marker_found: cover property (@(posedge clk) armed && ev_chain_marker_found);
+  cov_chain_marker_missing: cover property (@(posedge clk) armed && ev_chain_marker_missing);
 
   // FUSE AND BOOT
-  cov_fuse_pulse: cover property (@(posedge clk) rst_n && fuse_pgm);
-  cov_fuse_read: cover property (@(posedge clk) rst_n && fuse_rd);
-  cov_fuse_pulse_trst: cover property (@(posedge clk) fuse_pgm && !trst_n);
-  cov_fuse_pulse_tap_reset: cover property (@(posedge clk) fuse_pgm && tap_state == TLR);
-  cov_fuse_pulse_clk_reset: cover property (@(posedge clk) !rst_n && $past(fuse_pgm));
-  cov_fuse_programmed: cover property (@(posedge clk) ev_fuse_programmed);
-  cov_fuse_empty: cover property (@(posedge clk) ev_fuse_empty);
-  cov_fuse_refused: cover property (@(posedge clk) ev_fuse_refused);
-  cov_fuse_failed: cover property (@(posedge clk) ev_fuse_failed);
-  cov_fuse_err_addr: cover property (@(posedge clk) ev_fuse_err_addr);
-  cov_boot_busy: cover property (@(posedge clk) ev_boot_busy);
-  cov_boot_done: cover property (@(posedge clk) ev_boot_done);
-  cov_boot_bad_crc: cover property (@(posedge clk) ev_boot_bad_crc);
-  cov_boot_chain_error: cover property (@(posedge clk) ev_boot_chain_error);
-  cov_boot_chain_err_reg: cover property (@(posedge clk) ev_boot_chain_err_reg);
-  cov_boot_four_passes: cover property (@(posedge clk) ev_boot_four);
-  cov_boot_reset: cover property (@(posedge clk) ev_hub_reset_boot);
+  cov_fuse_pulse: cover property (@(posedge clk) armed && rst_n && fuse_pgm);
+  cov_fuse_read: cover property (@(posedge clk) armed && rst_n && fuse_rd);
+  cov_fuse_pulse_trst: cover property (@(posedge clk) armed && fuse_pgm && !trst_n && $past(trst_n));
+  cov_fuse_pulse_tap_reset: cover property (@(posedge tck) armed && fuse_pgm && tms_reset);
+  cov_fuse_pulse_clk_reset: cover property (@(posedge clk) armed && !rst_n && $past(fuse_pgm));
+  cov_fuse_programmed: cover property (@(posedge clk) armed && ev_fuse_programmed);
+  cov_fuse_empty: cover property (@(posedge clk) armed && ev_fuse_empty);
+  cov_fuse_refused: cover property (@(posedge clk) armed && ev_fuse_refused);
+  cov_fuse_failed: cover property (@(posedge clk) armed && ev_fuse_failed);
+  cov_fuse_err_addr: cover property (@(posedge clk) armed && ev_fuse_err_addr);
+  cov_boot_busy: cover property (@(posedge clk) armed && ev_boot_busy);
+  cov_boot_done: cover property (@(posedge clk) armed && ev_boot_done);
+  cov_boot_bad_crc: cover property (@(posedge clk) armed && ev_boot_bad_crc);
+  cov_boot_chain_error: cover property (@(posedge clk) armed && ev_boot_chain_error);
+  cov_boot_chain_err_reg: cover property (@(posedge clk) armed && ev_boot_chain_err_reg);
+  cov_boot_four_passes: cover property (@(posedge clk) armed && ev_boot_four);
+  cov_boot_reset: cover property (@(posedge clk) armed && ev_hub_reset_boot);
 
   // DIAGNOSIS LOG
-  cov_diag_overflow: cover property (@(posedge clk) ev_diag_overflow);
-  cov_diag_full: cover property (@(posedge clk) ev_diag_full);
-  cov_diag_collide: cover property (@(posedge clk) ev_diag_collide);
-  cov_diag_clear: cover property (@(posedge clk) ev_diag_clear);
-  cov_diag_word_spare: cover property (@(posedge clk) ev_diag_phase[SEC_SPARE]);
-  cov_diag_word_array: cover property (@(posedge clk) ev_diag_phase[SEC_ARRAY]);
-  cov_diag_word_verify: cover property (@(posedge clk) ev_diag_phase[SEC_VERIFY]);
+  cov_diag_overflow: cover property (@(posedge clk) armed && ev_diag_overflow);
+  cov_diag_full: cover property (@(posedge clk) armed && ev_diag_full);
+  cov_diag_collide: cover property (@(posedge clk) armed && ev_diag_collide);
+  cov_diag_clear: cover property (@(posedge clk) armed && ev_diag_clear);
+  cov_diag_word_spare: cover property (@(posedge clk) armed && ev_diag_phase[SEC_SPARE]);
+  cov_diag_word_array: cover property (@(posedge clk) armed && ev_diag_phase[SEC_ARRAY]);
+  cov_diag_word_verify: cover property (@(posedge clk) armed && ev_diag_phase[SEC_VERIFY]);
 
   // TAP
-  cov_tap_idcode: cover property (@(posedge tck) ir_updated && instruction == 4'h1);
-  cov_tap_regacc: cover property (@(posedge tck) ir_updated && instruction == 4'h8);
-  cov_tap_network: cover property (@(posedge tck) ir_updated && instruction == 4'h9);
-  cov_tap_bypass: cover property (@(posedge tck) ir_updated && instruction == 4'hF);
-  cov_tap_other_code: cover property (@(posedge tck) ir_updated && !(instruction inside {4'h1, 4'h8, 4'h9, 4'hF}));
-  cov_tap_tms_reset: cover property (@(posedge tck) tms_reset);
-  cov_tap_trst: cover property (@(posedge clk) !trst_n && rst_n);
+  cov_tap_idcode: cover property (@(posedge tck) armed && ir_updated && instruction == 4'h1);
+  cov_tap_regacc: cover property (@(posedge tck) armed && ir_updated && instruction == 4'h8);
+  cov_tap_network: cover property (@(posedge tck) armed && ir_updated && instruction == 4'h9);
+  cov_tap_bypass: cover property (@(posedge tck) armed && ir_updated && instruction == 4'hF);
+  cov_tap_other_code: cover property (@(posedge tck) armed && ir_updated && !(instruction inside {4'h1, 4'h8, 4'h9, 4'hF}));
+  cov_tap_tms_reset: cover property (@(posedge tck) armed && tms_reset);
+  cov_tap_trst: cover property (@(posedge clk) armed && rst_n && !trst_n && $past(trst_n));
 endmodule
 
 // Cover points at a cluster's ports.
@@ -603,6 +612,15 @@ module tb_cover_cluster
     input logic                         chain_en_o,
     input logic                         repair_done_o
 );
+
+  // Registers start random, so no point counts until the first reset has reached them.
+  logic armed;
+
+  initial begin
+    armed = 1'b0;
+    repeat (4) @(posedge clk);
+    armed = 1'b1;
+  end
 
   logic [LINK_W-1:0] beat;
   logic              first;
@@ -672,36 +690,36 @@ module tb_cover_cluster
   end
 
   // REPAIR PORT MODES
-  cov_rmode_row_map: cover property (@(posedge clk) cmd_o.op_valid && in_group && cmd_o.rmode == RMODE_ROW_MAP);
-  cov_rmode_col_map: cover property (@(posedge clk) cmd_o.op_valid && in_group && cmd_o.rmode == RMODE_COL_MAP);
-  cov_rmode_committed: cover property (@(posedge clk) cmd_o.op_valid && in_group && cmd_o.rmode == RMODE_COMMITTED);
-  cov_rmode_active: cover property (@(posedge clk) cmd_o.op_valid && in_group && cmd_o.rmode == RMODE_ACTIVE);
-  cov_rmode_off_mission: cover property (@(posedge clk) rst_n && !in_group && cmd_o.rmode == RMODE_OFF);
+  cov_rmode_row_map: cover property (@(posedge clk) armed && cmd_o.op_valid && in_group && cmd_o.rmode == RMODE_ROW_MAP);
+  cov_rmode_col_map: cover property (@(posedge clk) armed && cmd_o.op_valid && in_group && cmd_o.rmode == RMODE_COL_MAP);
+  cov_rmode_committed: cover property (@(posedge clk) armed && cmd_o.op_valid && in_group && cmd_o.rmode == RMODE_COMMITTED);
+  cov_rmode_active: cover property (@(posedge clk) armed && cmd_o.op_valid && in_group && cmd_o.rmode == RMODE_ACTIVE);
+  cov_rmode_off_mission: cover property (@(posedge clk) armed && rst_n && !in_group && cmd_o.rmode == RMODE_OFF);
 
   // MANAGEMENT COMMANDS
-  cov_mg_read: cover property (@(posedge clk) cmd_o.mg_op == MG_READ);
-  cov_mg_write: cover property (@(posedge clk) cmd_o.mg_op == MG_WRITE);
-  cov_mg_write_disable: cover property (@(posedge clk) cmd_o.mg_op == MG_WRITE && !cmd_o.mg_en);
-  cov_mg_capture_all: cover property (@(posedge clk) cmd_o.mg_op == MG_CAPTURE_ALL);
-  cov_mg_capture_new: cover property (@(posedge clk) cmd_o.mg_op == MG_CAPTURE_NEW);
-  cov_mg_update: cover property (@(posedge clk) cmd_o.mg_op == MG_UPDATE);
-  cov_mg_commit: cover property (@(posedge clk) cmd_o.mg_op == MG_COMMIT);
-  cov_mg_clear_new: cover property (@(posedge clk) cmd_o.mg_op == MG_CLEAR_NEW);
-  cov_mg_with_operation: cover property (@(posedge clk) cmd_o.mg_op != MG_NONE && cmd_o.op_valid);
+  cov_mg_read: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_READ);
+  cov_mg_write: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_WRITE);
+  cov_mg_write_disable: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_WRITE && !cmd_o.mg_en);
+  cov_mg_capture_all: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_CAPTURE_ALL);
+  cov_mg_capture_new: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_CAPTURE_NEW);
+  cov_mg_update: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_UPDATE);
+  cov_mg_commit: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_COMMIT);
+  cov_mg_clear_new: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_CLEAR_NEW);
+  cov_mg_with_operation: cover property (@(posedge clk) armed && cmd_o.mg_op != MG_NONE && cmd_o.op_valid);
 
   // ABORT IN EACH PHASE
-  cov_abort_spare_rows: cover property (@(posedge clk) first && op == DN_ABORT && in_group && cmd_o.rmode == RMODE_ROW_MAP);
-  cov_abort_spare_cols: cover property (@(posedge clk) first && op == DN_ABORT && in_group && cmd_o.rmode == RMODE_COL_MAP);
-  cov_abort_array: cover property (@(posedge clk) first && op == DN_ABORT && in_group && cmd_o.rmode == RMODE_COMMITTED);
-  cov_abort_verify: cover property (@(posedge clk) first && op == DN_ABORT && in_group && cmd_o.rmode == RMODE_ACTIVE);
-  cov_sync_in_group: cover property (@(posedge clk) first && op == DN_SYNC && in_group);
-  cov_launch_in_group: cover property (@(posedge clk) first && op == DN_LAUNCH && in_group);
+  cov_abort_spare_rows: cover property (@(posedge clk) armed && first && op == DN_ABORT && in_group && cmd_o.rmode == RMODE_ROW_MAP);
+  cov_abort_spare_cols: cover property (@(posedge clk) armed && first && op == DN_ABORT && in_group && cmd_o.rmode == RMODE_COL_MAP);
+  cov_abort_array: cover property (@(posedge clk) armed && first && op == DN_ABORT && in_group && cmd_o.rmode == RMODE_COMMITTED);
+  cov_abort_verify: cover property (@(posedge clk) armed && first && op == DN_ABORT && in_group && cmd_o.rmode == RMODE_ACTIVE);
+  cov_sync_in_group: cover property (@(posedge clk) armed && first && op == DN_SYNC && in_group);
+  cov_launch_in_group: cover property (@(posedge clk) armed && first && op == DN_LAUNCH && in_group);
 
   // GROUP FLOW
-  cov_early_exit: cover property (@(posedge clk) ev_early_exit);
-  cov_cluster_reset_in_group: cover property (@(posedge clk) !rst_n && $past(rst_n && in_group));
-  cov_cluster_release: cover property (@(posedge clk) rst_n && repair_done_o && !$past(repair_done_o));
-  cov_shift_in_group: cover property (@(posedge clk) rst_n && dn_valid_i[1] && in_group);
+  cov_early_exit: cover property (@(posedge clk) armed && ev_early_exit);
+  cov_cluster_reset_in_group: cover property (@(posedge clk) armed && !rst_n && $past(rst_n && in_group));
+  cov_cluster_release: cover property (@(posedge clk) armed && rst_n && repair_done_o && !$past(repair_done_o));
+  cov_shift_in_group: cover property (@(posedge clk) armed && rst_n && dn_valid_i[1] && in_group);
 endmodule
 
 // Cover points at a collar's ports.
@@ -719,13 +737,23 @@ module tb_cover_collar
     input logic [MAX_SPARE_ROWS-1:0] mem_rr_en_o,
     input logic [MAX_SPARE_COLS-1:0] mem_rc_en_o
 );
-  cov_collar_func_access: cover property (@(posedge clk) rst_n && func_ce_i && !func_busy_o);
-  cov_collar_func_blocked: cover property (@(posedge clk) rst_n && func_ce_i && func_busy_o);
-  cov_collar_state_response: cover property (@(posedge clk) rst_n && resp_o.state);
-  cov_collar_fail_response: cover property (@(posedge clk) rst_n && resp_o.fail);
-  cov_collar_row_and_column: cover property (@(posedge clk) rst_n && !func_busy_o && mem_rr_en_o != 0 && mem_rc_en_o != 0);
-  cov_collar_four_rows: cover property (@(posedge clk) rst_n && !func_busy_o && mem_rr_en_o == 4'hF);
-  cov_collar_mg_and_shift: cover property (@(posedge clk) rst_n && chain_en_i && cmd_i.mg_op != MG_NONE);
+
+  // Registers start random, so no point counts until the first reset has reached them.
+  logic armed;
+
+  initial begin
+    armed = 1'b0;
+    repeat (4) @(posedge clk);
+    armed = 1'b1;
+  end
+
+  cov_collar_func_access: cover property (@(posedge clk) armed && rst_n && func_ce_i && !func_busy_o);
+  cov_collar_func_blocked: cover property (@(posedge clk) armed && rst_n && func_ce_i && func_busy_o);
+  cov_collar_state_response: cover property (@(posedge clk) armed && rst_n && resp_o.state);
+  cov_collar_fail_response: cover property (@(posedge clk) armed && rst_n && resp_o.fail);
+  cov_collar_row_and_column: cover property (@(posedge clk) armed && rst_n && !func_busy_o && mem_rr_en_o != 0 && mem_rc_en_o != 0);
+  cov_collar_four_rows: cover property (@(posedge clk) armed && rst_n && !func_busy_o && mem_rr_en_o == 4'hF);
+  cov_collar_mg_and_shift: cover property (@(posedge clk) armed && rst_n && chain_en_i && cmd_i.mg_op != MG_NONE);
 endmodule
 
 // Cover points at an analyzer lane.
@@ -741,6 +769,16 @@ module tb_cover_lane
     input logic          repairable,
     input repair_state_t repair
 );
+
+  // Registers start random, so no point counts until the first reset has reached them.
+  logic armed;
+
+  initial begin
+    armed = 1'b0;
+    repeat (4) @(posedge clk);
+    armed = 1'b1;
+  end
+
   repair_state_t loaded;  // state of the last plain load
   logic          committed;
   logic          replace_row;
@@ -758,11 +796,11 @@ module tb_cover_lane
     replace_col = repair.col_en[1] && loaded.col_en[0] && loaded.col_committed[0] && repair.col_bit[1] == loaded.col_bit[0];
   end
 
-  cov_win_with_committed: cover property (@(posedge clk) result_valid && repairable && committed && repair != '0);
-  cov_win_replacement_row: cover property (@(posedge clk) result_valid && repairable && replace_row);
-  cov_win_replacement_col: cover property (@(posedge clk) result_valid && repairable && replace_col);
-  cov_lane_all_failed: cover property (@(posedge clk) all_failed && !$past(all_failed));
-  cov_lane_unrepairable: cover property (@(posedge clk) result_valid && !repairable);
+  cov_win_with_committed: cover property (@(posedge clk) armed && result_valid && repairable && committed && repair != '0);
+  cov_win_replacement_row: cover property (@(posedge clk) armed && result_valid && repairable && replace_row);
+  cov_win_replacement_col: cover property (@(posedge clk) armed && result_valid && repairable && replace_col);
+  cov_lane_all_failed: cover property (@(posedge clk) armed && all_failed && !$past(all_failed));
+  cov_lane_unrepairable: cover property (@(posedge clk) armed && result_valid && !repairable);
 endmodule
 
 bind tj_top tb_cover_hub #(
