@@ -104,6 +104,29 @@ clean:
 mutants:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --mutants
 
+# FORMAL
+# every dv/formal/<block>/<job>.sby, one run per task, passing only on a PASS status
+SBY         ?= sby
+FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs found"; exit 1; }
+	@failed=0; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  tasks=$$($(SBY) --dumptasks $$job); \
+	  for task in $${tasks:-_}; do \
+	    if [ $$task = _ ]; then task=; work=$$name; else work=$${name}_$$task; fi; \
+	    dir=$(abspath $(BUILD))/formal/$$work; \
+	    start=$$(date +%s); \
+	    (cd $$(dirname $$job) && $(SBY) -f -d $$dir $$(basename $$job) $$task) > $$dir.log 2>&1; \
+	    status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	    echo "formal $$work: $${status:-no status} in $$(( $$(date +%s) - start )) s"; \
+	    [ "$$status" = PASS ] || failed=1; \
+	  done; \
+	done; \
+	exit $$failed
+
 # PROTOCOL MODELS (outside CI)
 # Murphi models of the hub-cluster link, checked with rumur on two threads
 MODELS := $(wildcard dv/model/link/*.m)
