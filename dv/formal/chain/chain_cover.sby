@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 48
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -Wno-range-width-oob --top fv_chain -D FORMAL tj_pkg.sv tj_rchain.sv tj_collar.sv fv_chain.sv
+prep -top fv_chain
+
+[files]
+rtl/tj_pkg.sv
+rtl/tj_rchain.sv
+rtl/tj_collar.sv
+dv/formal/chain/fv_chain.sv
