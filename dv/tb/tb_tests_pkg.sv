@@ -20,6 +20,7 @@ package tb_tests_pkg;
 `include "tb_tests_tap.svh"
 `include "tb_tests_diag.svh"
 `include "tb_tests_link.svh"
+`include "tb_tests_cover.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -33,6 +34,8 @@ package tb_tests_pkg;
 
     function tb_test create(string name);
       tb_test test;
+      test = create_cover_test(name);
+      if (test != null) return test;
       case (name)
         "one_cluster": begin
           test_one_cluster t = new();

@@ -1,0 +1,157 @@
+// SHORT PROGRAM
+// W0, R0 W1, R1 over every section: 4N operations, enough for the stuck-at cells these tests
+// inject, so the many rounds of a retry test stay short.
+function automatic tb_program cover_program();
+  tb_program p = new();
+  p.bg[0] = '{invert_odd_col: 1'b0, invert_odd_row: 1'b1, tile: 32'h0000_0000};
+  p.elem[0] = tb_program::march(0, 0, 0, '{OP_W0});
+  p.elem[1] = tb_program::march(0, 1, 0, '{OP_R0, OP_W1});
+  p.elem[2] = tb_program::march(1, 0, 0, '{OP_R1});
+  p.set_section(SEC_SPARE, 0, 2);
+  p.set_section(SEC_ARRAY, 0, 2);
+  p.set_section(SEC_VERIFY, 0, 2);
+  return p;
+endfunction
+
+// REPAIR SIZES
+// Whole rows can only take spare rows and whole bit lines only spare columns, so every pair of
+// new row and column counts is forced. The two memories of the four-row, two-column type in
+// cluster 0 each take one pair per run.
+class test_cover_repair_pairs extends tb_test;
+  virtual task body();
+    int mems[2] = '{tb_env::number(0, 2), tb_env::number(0, 3)};
+    int pairs[$];
+
+    env.load_program(cover_program());
+    env.set_budget(1000);
+    env.enable_only('{mems[0], mems[1]});
+    for (int r = 0; r <= MAX_SPARE_ROWS; r++)
+      for (int c = 0; c <= MAX_SPARE_COLS; c++) if (r + c != 0) pairs.push_back(4 * r + c);
+
+    for (int k = 0; k < pairs.size(); k += 2) begin
+      for (int n = 0; n < 2; n++) begin
+        tj_fault_map map = env.fault_map(mems[n]);
+        type_entry_t e = env.entry_of(mems[n]);
+        map.clear();
+        if (k + n >= pairs.size()) continue;
+        for (int r = 0; r < pairs[k+n] / 4; r++) map.add_row(e, r % 2 ? STUCK1 : STUCK0, 5 + 11 * r + n);
+        for (int c = 0; c < pairs[k+n] % 4; c++) map.add_column(e, c % 2 ? STUCK0 : STUCK1, 2 + c + n, 17 + 60 * c);
+      end
+
+      run_and_check(CTRL_ALL);
+      env.read_results();
+      for (int n = 0; n < 2 && k + n < pairs.size(); n++) begin
+        mem_result_t seen = env.result_of(mems[n]);
+        env.check(seen.verdict == VERDICT_REPAIRED && $countones(seen.new_rows) == pairs[k+n] / 4 &&
+                  $countones(seen.new_cols) == pairs[k+n] % 4,
+                  $sformatf("memory %s: %s with rows %b columns %b, expected REPAIRED with %0d rows and %0d columns",
+                            tb_scoreboard::mem_name(mems[n]), seen.verdict.name(), seen.new_rows, seen.new_cols,
+                            pairs[k+n] / 4, pairs[k+n] % 4));
+      end
+    end
+  endtask
+endclass
+
+// RETRY COUNTS
+// One failing cell, and the first few spares fail only where the analyzer maps them. Every
+// verify then blames the one spare in use, so a memory with k such spares retries k times,
+// spare rows first and then the columns.
+class test_cover_retries extends tb_test;
+  virtual task body();
+    int mems[2] = '{tb_env::number(0, 2), tb_env::number(0, 3)};
+    int counts[4] = '{3, 4, 5, 6};
+    int phys_row = 9;
+    int column = 3;
+    int data_bit = 100;
+
+    env.load_program(cover_program());
+    env.set_budget(1000);
+    env.enable_only('{mems[0], mems[1]});
+
+    for (int k = 0; k < 4; k += 2) begin
+      for (int n = 0; n < 2; n++) begin
+        tj_fault_map map = env.fault_map(mems[n]);
+        type_entry_t e = env.entry_of(mems[n]);
+        int port_row = (phys_row ^ int'(e.row_key)) & (row_count(e) - 1);
+        map.clear();
+        void'(map.add_cell(STUCK1, phys_row, column, data_bit));
+        for (int s = 0; s < counts[k+n]; s++)
+          if (s < int'(e.spare_rows)) map.add_spare_row(e, STUCK0, s, 1, port_row);
+          else map.add_spare_col(e, STUCK0, s - int'(e.spare_rows), 1, data_bit);
+      end
+
+      run_and_check(CTRL_ALL);
+      env.read_results();
+      for (int n = 0; n < 2; n++) begin
+        mem_result_t seen = env.result_of(mems[n]);
+        env.check(int'(seen.retries) == counts[k+n], $sformatf("memory %s: %0d retries, expected %0d",
+                                                               tb_scoreboard::mem_name(mems[n]), seen.retries,
+                                                               counts[k+n]));
+        if (counts[k+n] < SPARES)
+          env.check(seen.verdict == VERDICT_REPAIRED, $sformatf("memory %s: %s after %0d retries, expected REPAIRED",
+                                                                tb_scoreboard::mem_name(mems[n]), seen.verdict.name(),
+                                                                seen.retries));
+      end
+    end
+  endtask
+endclass
+
+// ABORT IN THE SPARE COLUMN PASS
+// The spare test of a type with spare columns ends with a pass in RMODE_COL_MAP. An abort that
+// lands there must leave the same state as one in the spare row pass.
+class test_cover_abort_columns extends test_abort_phases;
+  virtual task body();
+    int first = tb_env::number(0, 0);
+    int group[$] = '{tb_env::number(0, 2), tb_env::number(0, 3)};
+    int later = tb_env::number(0, 4);
+    longint unsigned abort_at;
+    bit done;
+    bit [31:0] word;
+
+    standard_setup();
+    env.enable_only('{first, group[0], group[1], later});
+    foreach (group[k]) void'(env.fault_map(group[k]).add_cell(STUCK0, 7 + k, 4, 33));
+
+    foreach (srams[num]) srams[num].scramble_contents();
+    build_model();
+    model.predict_all(phase_sel(CTRL_ALL));
+    env.start(CTRL_ALL);
+    while (srams[group[0]].ops.size() == 0 || srams[group[0]].ops[$].rmode != RMODE_COL_MAP ||
+           !srams[group[0]].ops[$].in_group)
+      @(env.sys.cb);
+    env.idle($urandom_range(1, 20));
+    env.abort();
+    abort_at = cycle;
+    env.wait_done(100_000, done);
+    if (!done) return;
+
+    env.read_results();
+    check_memory(first, CTRL_ALL, 0);
+    env.active[first] = model.outcome[0][first%MAX_MEMS].final_state;
+    foreach (group[k]) check_aborted(group[k], "spare column", abort_at);
+    check_aborted(later, "spare column", abort_at);
+    env.apb.read(REG_POWER, word);
+    env.check(word[15:0] == 0, $sformatf("active power %0d after abort", word[15:0]));
+
+    run_and_check(CTRL_ALL);
+  endtask
+endclass
+
+// TEST SELECTION
+function automatic tb_test create_cover_test(string name);
+  case (name)
+    "cover_repair_pairs": begin
+      test_cover_repair_pairs t = new();
+      return t;
+    end
+    "cover_retries": begin
+      test_cover_retries t = new();
+      return t;
+    end
+    "cover_abort_columns": begin
+      test_cover_abort_columns t = new();
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
