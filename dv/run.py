@@ -27,7 +27,8 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique", "-O2", "-fno-inline", "--output-groups", "24",
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# the exclusions of dv/tb/coverage.vlt carry their reasons
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/tb/coverage.vlt"]
 TEST_TIMEOUT = 900
 BUILD_TIMEOUT = 3600
 COVERAGE_MIN = 90.0
