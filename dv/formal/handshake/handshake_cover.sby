@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 60
+multiclock on
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top fv_handshake -G SRC_ASYNC_RESET=0 -G RESETS=0 -D FORMAL tj_sync2.sv tj_handshake.sv fv_handshake.sv
+prep -top fv_handshake
+
+[files]
+rtl/tj_sync2.sv
+rtl/tj_handshake.sv
+dv/formal/handshake/fv_handshake.sv
