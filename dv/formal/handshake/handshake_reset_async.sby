@@ -11,6 +11,6 @@ read_slang --top fv_handshake -G SRC_ASYNC_RESET=1 -D FORMAL tj_sync2.sv tj_hand
 prep -top fv_handshake
 
 [files]
-rtl/tj_sync2.sv
-rtl/tj_handshake.sv
-dv/formal/handshake/fv_handshake.sv
+../../../rtl/tj_sync2.sv
+../../../rtl/tj_handshake.sv
+fv_handshake.sv

@@ -10,5 +10,5 @@ read_slang --top fv_pipe -G STAGES=0 -D FORMAL tj_link_pipe.sv fv_pipe.sv
 prep -top fv_pipe
 
 [files]
-rtl/tj_link_pipe.sv
-dv/formal/pipe/fv_pipe.sv
+../../../rtl/tj_link_pipe.sv
+fv_pipe.sv

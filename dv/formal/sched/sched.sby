@@ -14,17 +14,17 @@ cutpoint w:u_sched.g_form_cmp[*].u_cmp.le_o w:u_sched.u_scan.u_crit_cmp.le_o
 opt_clean
 
 [files]
-rtl/tj_pkg.sv
-rtl/tj_prog_if.sv
-rtl/tj_chain_if.sv
-rtl/tj_net_if.sv
-rtl/tj_launch_if.sv
-rtl/tj_sched_if.sv
-rtl/tj_regacc_if.sv
-rtl/tj_sched_cmp.sv
-rtl/tj_sched_time.sv
-rtl/tj_sched_scan.sv
-rtl/tj_sched.sv
-rtl/tj_regs_prog.sv
-rtl/tj_regs.sv
-dv/formal/sched/fv_sched.sv
+../../../rtl/tj_pkg.sv
+../../../rtl/tj_prog_if.sv
+../../../rtl/tj_chain_if.sv
+../../../rtl/tj_net_if.sv
+../../../rtl/tj_launch_if.sv
+../../../rtl/tj_sched_if.sv
+../../../rtl/tj_regacc_if.sv
+../../../rtl/tj_sched_cmp.sv
+../../../rtl/tj_sched_time.sv
+../../../rtl/tj_sched_scan.sv
+../../../rtl/tj_sched.sv
+../../../rtl/tj_regs_prog.sv
+../../../rtl/tj_regs.sv
+fv_sched.sv
