@@ -233,6 +233,23 @@ module fv_bira
 
   assign verdict = |placement_covers;
 
+  // ANY PLACEMENT
+  spares_t probe;
+  logic probe_covers;
+
+  always_comb begin
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      probe.row_en[i]   = free_rows[i] && probe_rows[i] < (ROW_BITS + 1)'(ROWS);
+      probe.row_addr[i] = probe_rows[i][ROW_BITS-1:0];
+    end
+    for (int j = 0; j < SPARE_COLS; j++) begin
+      probe.col_en[j]  = free_cols[j] && probe_cols[j] < (WIDTH_BITS + 1)'(WIDTH);
+      probe.col_bit[j] = probe_cols[j][WIDTH_BITS-1:0];
+    end
+  end
+
+  assign probe_covers = covers(lagged, fixed, probe);
+
   // RESULT VIEW
   spares_t returned;
   logic returned_covers;
@@ -272,6 +289,8 @@ module fv_bira
       if (lane.repair.col_en[j] && lane.repair.col_bit[j] >= BIT_W'(WIDTH)) within_array = 1'b0;
     end
   end
+
+  assign returned_covers = covers(lagged, fixed, returned);
 
   // A row with more unblocked failing bits than free columns can only be repaired by a new row.
   always_comb begin
@@ -342,23 +361,175 @@ module fv_bira
     legal_word = (word_addr >> (ROW_BITS + int'(col_bits))) == '0;
   end
 
-  assign returned_covers = covers(lagged, fixed, returned);
+  // HELPER INVARIANTS
+  // Sub-analyzer state as the specification describes it (slots, string position, failed flag),
+  // read through the hierarchy so that induction has something to hold on to. Sub-analyzer s runs
+  // string s: RRC, RCR, CRR.
+  localparam int STRINGS = 3;
+  localparam logic [STRINGS-1:0][2:0] ORDERS = {3'b100, 3'b010, 3'b001};  // C = 1, first decision in the MSB
 
-  spares_t probe;
-  logic probe_covers;
+  logic [2**MAX_SPARE_ROWS-1:0] hall_expected;
+  logic [ROWS-1:0] fixed_rows_at;
+  logic [STRINGS-1:0] alive;
+  logic [STRINGS-1:0][1:0] used_rows;
+  logic [STRINGS-1:0][1:0] used_cols;
+  logic [STRINGS-1:0][1:0] position;
+  logic [STRINGS-1:0][MAX_SPARE_ROWS-1:0] replaced;
+  logic [STRINGS-1:0][ROWS-1:0] slot_rows;  // rows held by valid row slots
+  logic [STRINGS-1:0][WIDTH-1:0] slot_bits;  // bits held by valid column slots
+  logic [STRINGS-1:0] slots_in_array;
+  logic [STRINGS-1:0] slots_consistent;
+  logic [STRINGS-1:0] slots_cover;
+  logic [STRINGS-1:0] slots_within_probe;
+  logic [STRINGS-1:0] decisions_counted;
+  logic [ROWS-1:0] probe_rows_won;  // rows where a probe row wins over the committed rows
+
+  for (genvar s = 0; s < STRINGS; s++) begin : g_state
+    assign alive[s] = !dut.failed[s];
+    assign used_rows[s] = dut.rows_used[s];
+    assign used_cols[s] = dut.cols_used[s];
+    assign position[s] = dut.g_sub[s].sub.position;
+    assign replaced[s] = dut.g_sub[s].sub.replaced;
+  end
 
   always_comb begin
-    for (int i = 0; i < SPARE_ROWS; i++) begin
-      probe.row_en[i]   = free_rows[i] && probe_rows[i] < (ROW_BITS + 1)'(ROWS);
-      probe.row_addr[i] = probe_rows[i][ROW_BITS-1:0];
+    for (int set = 0; set < 2 ** MAX_SPARE_ROWS; set++) begin
+      hall_expected[set] = 1'b1;
+      for (int t = 0; t < MAX_SPARE_ROWS; t++) begin
+        int need;
+        int have;
+        need = 0;
+        have = 0;
+        for (int i = t; i < MAX_SPARE_ROWS; i++) need += (set >> i) & 1;
+        for (int i = t + 1; i < SPARE_ROWS; i++) have += int'(free_rows[i]);
+        if (need > have) hall_expected[set] = 1'b0;
+      end
     end
-    for (int j = 0; j < SPARE_COLS; j++) begin
-      probe.col_en[j]  = free_cols[j] && probe_cols[j] < (WIDTH_BITS + 1)'(WIDTH);
-      probe.col_bit[j] = probe_cols[j][WIDTH_BITS-1:0];
+
+    fixed_rows_at = '0;
+    for (int i = 0; i < SPARE_ROWS; i++) if (fixed.row_en[i]) fixed_rows_at[fixed.row_addr[i]] = 1'b1;
+
+    probe_rows_won = '0;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int k = i + 1; k < SPARE_ROWS; k++) beaten |= fixed.row_en[k] && fixed.row_addr[k] == probe.row_addr[i];
+      if (probe.row_en[i] && !beaten) probe_rows_won[probe.row_addr[i]] = 1'b1;
+    end
+
+    for (int s = 0; s < STRINGS; s++) begin
+      int decided_rows;
+      int decided_cols;
+      slot_rows[s] = '0;
+      slot_bits[s] = '0;
+      slots_in_array[s] = 1'b1;
+      slots_consistent[s] = used_rows[s] <= 2'(SPARE_ROWS) && used_cols[s] <= 2'(SPARE_COLS);
+      slots_consistent[s] &= int'(used_rows[s]) <= $countones(free_rows);
+      slots_consistent[s] &= int'(used_cols[s]) <= $countones(free_cols);
+      slots_consistent[s] &= replaced[s][MAX_SPARE_ROWS-1:SPARE_ROWS] == '0 && hall_expected[replaced[s]];
+      for (int i = 0; i < SPARE_ROWS; i++) begin
+        if (i < int'(used_rows[s])) begin
+          slots_in_array[s] &= dut.row_addr[s][i] < ROW_W'(ROWS);
+          slot_rows[s][dut.row_addr[s][i][ROW_BITS-1:0]] = 1'b1;
+          if (dut.row_replace[s][i]) begin
+            slots_consistent[s] &= replaced[s][dut.row_replace_index[s][i]];
+            slots_consistent[s] &= fixed.row_en[dut.row_replace_index[s][i]];
+            slots_consistent[s] &= fixed.row_addr[dut.row_replace_index[s][i]] == dut.row_addr[s][i][ROW_BITS-1:0];
+          end else begin
+            slots_consistent[s] &= !fixed_rows_at[dut.row_addr[s][i][ROW_BITS-1:0]];
+          end
+        end
+      end
+      for (int k = 0; k < SPARE_ROWS; k++) begin
+        logic found;
+        found = 1'b0;
+        for (int i = 0; i < SPARE_ROWS; i++) begin
+          found |= i < int'(used_rows[s]) && dut.row_replace[s][i] && int'(dut.row_replace_index[s][i]) == k;
+        end
+        slots_consistent[s] &= replaced[s][k] == found;
+      end
+      if (used_rows[s] == 2'd2) slots_consistent[s] &= dut.row_addr[s][0] != dut.row_addr[s][1];
+      for (int j = 0; j < SPARE_COLS; j++) begin
+        if (j < int'(used_cols[s])) begin
+          slots_in_array[s] &= dut.col_bit[s][j] < BIT_W'(WIDTH);
+          slots_consistent[s] &= !dut.col_replace[s][j];
+          slot_bits[s][dut.col_bit[s][j][WIDTH_BITS-1:0]] = 1'b1;
+        end
+      end
+
+      decided_rows = 0;
+      decided_cols = 0;
+      for (int q = 0; q < 3; q++) begin
+        if (q < int'(position[s])) begin
+          if (ORDERS[s][2-q]) decided_cols++;
+          else decided_rows++;
+        end
+      end
+      decisions_counted[s] = position[s] <= 2'd3 && decided_rows <= int'(used_rows[s]) &&
+          decided_cols <= int'(used_cols[s]);
+
+      slots_cover[s] = 1'b1;
+      for (int r = 0; r < ROWS; r++) begin
+        if ((lagged[r] & fixed_bits) != '0) slots_cover[s] = 1'b0;
+        if (!slot_rows[s][r] && (lagged[r] & ~slot_bits[s]) != '0) slots_cover[s] = 1'b0;
+      end
+
+      slots_within_probe[s] = (slot_rows[s] & ~probe_rows_won) == '0;
+      slots_within_probe[s] &= (slot_bits[s] & ~(probe.col_en[0] ? WIDTH'(1) << probe.col_bit[0] : '0)) == '0;
     end
   end
 
-  assign probe_covers = covers(lagged, fixed, probe);
+  function automatic logic same_state(int s, int k);
+    logic same;
+    same = dut.failed[s] == dut.failed[k] && used_rows[s] == used_rows[k] && used_cols[s] == used_cols[k];
+    same &= position[s] == position[k] && replaced[s] == replaced[k];
+    same &= slot_rows[s] == slot_rows[k] && slot_bits[s] == slot_bits[k];
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      if (i < int'(used_rows[s])) begin
+        same &= dut.row_addr[s][i] == dut.row_addr[k][i] && dut.row_replace[s][i] == dut.row_replace[k][i];
+        same &= !dut.row_replace[s][i] || dut.row_replace_index[s][i] == dut.row_replace_index[k][i];
+      end
+    end
+    for (int j = 0; j < SPARE_COLS; j++) begin
+      if (j < int'(used_cols[s])) same &= dut.col_bit[s][j] == dut.col_bit[k][j];
+    end
+    return same;
+  endfunction
+
+  // Two strings that agree in their first k decisions run alike until one of them makes decision k.
+  // A survivor still at or before that decision, or both at or before it, means no split yet.
+  function automatic logic shares_prefix(int s, int k, int length);
+    logic early_s;
+    logic early_k;
+    early_s = int'(position[s]) <= length;
+    early_k = int'(position[k]) <= length;
+    return (early_s && early_k) || (early_s && alive[s]) || (early_k && alive[k]);
+  endfunction
+
+  logic loaded;  // a load since reset, so the analyzer's configuration registers are meaningful
+  logic config_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) loaded <= 1'b0;
+    else if (load) loaded <= 1'b1;
+  end
+
+  always_comb begin
+    config_held = dut.armed == armed && !dut.verify_mode;
+    config_held &= dut.free_rows == MAX_SPARE_ROWS'(free_rows) && dut.free_cols == MAX_SPARE_COLS'(free_cols);
+    config_held &= int'(dut.row_budget) == $countones(free_rows) && int'(dut.col_budget) == $countones(free_cols);
+    config_held &= dut.hall_ok == hall_expected;
+    config_held &= dut.fixed_row_en == MAX_SPARE_ROWS'(fixed.row_en);
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      config_held &= dut.fixed_row_addr[i] == ROW_W'(fixed.row_addr[i]);
+    end
+    config_held &= dut.fixed_col_supply == MAX_SPARE_COLS'(fixed.col_en);
+    config_held &= dut.fixed_col_bit[0] == BIT_W'(fixed.col_bit[0]);
+    config_held &= dut.fixed_col_mask == DATA_W'(fixed_bits);
+    config_held &= dut.row_mask == ROW_W'(ROWS - 1) && dut.col_shift == col_bits && dut.col_high == col_high;
+    config_held &= !armed || (col_bits >= 3'd2 && col_bits <= 3'd4);
+    config_held &= (free_rows & fixed.row_en) == '0 && (free_cols & fixed.col_en) == '0;
+  end
 
 `ifdef FORMAL
 
@@ -408,6 +579,40 @@ module fv_bira
   assert property (@(posedge clk) !(started && lane.all_failed) || !probe_covers);
   a_result_follows_exit :
   assert property (@(posedge clk) !(started && lane.result_valid) || lane.repairable == !exit_at_finish);
+
+  // HELPER INVARIANTS
+  logic [SPARE_ROWS-1:0][ROW_BITS:0] last_probe_rows;
+  logic [SPARE_COLS-1:0][WIDTH_BITS:0] last_probe_cols;
+
+  always_ff @(posedge clk) begin
+    last_probe_rows <= probe_rows;
+    last_probe_cols <= probe_cols;
+  end
+
+  // The probe stays fixed for a whole trace, so an induction step sees the same placement
+  // in every cycle it assumes.
+  always_comb if (started) assume (probe_rows == last_probe_rows && probe_cols == last_probe_cols);
+
+  h_config :
+  assert property (@(posedge clk) !(started && loaded) || config_held);
+  h_idle_before_load :
+  assert property (@(posedge clk) !started || loaded || (!armed && !dut.armed && lagged == '0));
+  h_slots_in_array :
+  assert property (@(posedge clk) !started || &slots_in_array);
+  h_slots_consistent :
+  assert property (@(posedge clk) !started || &slots_consistent);
+  h_decisions_counted :
+  assert property (@(posedge clk) !started || &decisions_counted);
+  h_survivors_cover :
+  assert property (@(posedge clk) !started || &(~alive | slots_cover));
+  h_same_prefix_r :
+  assert property (@(posedge clk) !started || !shares_prefix(0, 1, 1) || same_state(0, 1));
+  h_same_start_0 :
+  assert property (@(posedge clk) !started || !shares_prefix(0, 2, 0) || same_state(0, 2));
+  h_same_start_1 :
+  assert property (@(posedge clk) !started || !shares_prefix(1, 2, 0) || same_state(1, 2));
+  h_survivor_within_probe :
+  assert property (@(posedge clk) !started || !probe_covers || |(alive & slots_within_probe));
 
 `else
 
@@ -468,6 +673,28 @@ module fv_bira
   a_result_follows_survivor :
   assert property (@(posedge clk) disable iff (!rst_n)
       finish ##1 !lane.all_failed |-> ##(RESULT_LAT - 1) lane.repairable);
+
+  // HELPER INVARIANTS
+  h_config :
+  assert property (@(posedge clk) disable iff (!rst_n) started && loaded |-> config_held);
+  h_idle_before_load :
+  assert property (@(posedge clk) disable iff (!rst_n) started && !loaded |-> !armed && !dut.armed && lagged == '0);
+  h_slots_in_array :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> &slots_in_array);
+  h_slots_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> &slots_consistent);
+  h_decisions_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> &decisions_counted);
+  h_survivors_cover :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> &(~alive | slots_cover));
+  h_same_prefix_r :
+  assert property (@(posedge clk) disable iff (!rst_n) started && shares_prefix(0, 1, 1) |-> same_state(0, 1));
+  h_same_start_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) started && shares_prefix(0, 2, 0) |-> same_state(0, 2));
+  h_same_start_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) started && shares_prefix(1, 2, 0) |-> same_state(1, 2));
+  h_survivor_within_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) started && probe_covers |-> |(alive & slots_within_probe));
 
 `endif
 
