@@ -3,27 +3,27 @@ module fv_chain
   import tj_pkg::*;
 #(
     parameter int ADDR_BITS = 8,
-    parameter int COL_BITS = 4
+    parameter int COL_BITS  = 4
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
+    input logic                          clk,
+    input logic                          rst_n,
     // link side of the chain controller
-    input logic                   cmd_valid,
-    input link_chain_e            cmd,
-    input logic [CHAIN_LEN_W-1:0] length,
-    input logic                   refuse,
-    input logic                   close,
-    input logic                   shift,
-    input logic                   shift_data,
+    input logic                          cmd_valid,
+    input link_chain_e                   cmd,
+    input logic        [CHAIN_LEN_W-1:0] length,
+    input logic                          refuse,
+    input logic                          close,
+    input logic                          shift,
+    input logic                          shift_data,
     // management commands of the group sequencer
-    input mg_op_e                 seq_mg_op,
-    input logic                   seq_mg_all,
-    input logic [  MEM_IDX_W-1:0] seq_mg_mem,
-    input logic                   seq_mg_col,
-    input logic [            1:0] seq_mg_spare,
-    input logic                   seq_mg_en,
-    input logic [      ROW_W-1:0] seq_mg_addr,
-    input logic                   repair_done
+    input mg_op_e                        seq_mg_op,
+    input logic                          seq_mg_all,
+    input logic        [  MEM_IDX_W-1:0] seq_mg_mem,
+    input logic                          seq_mg_col,
+    input logic        [            1:0] seq_mg_spare,
+    input logic                          seq_mg_en,
+    input logic        [      ROW_W-1:0] seq_mg_addr,
+    input logic                          repair_done
 );
 
   // COLLARS
@@ -179,7 +179,7 @@ module fv_chain
   logic capture_q;
 
   assign capture_cmd = cmd_q.mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
-  assign update_cmd = cmd_q.mg_op == MG_UPDATE;
+  assign update_cmd  = cmd_q.mg_op == MG_UPDATE;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,7 +191,7 @@ module fv_chain
       if (capture_q) begin
         known_q <= '0;
       end else if (chain_en) begin
-        ref_q <= {ref_q[LENGTH-2:0], chain_si};
+        ref_q   <= {ref_q[LENGTH-2:0], chain_si};
         known_q <= {known_q[LENGTH-2:0], 1'b1};
       end
     end
@@ -230,7 +230,7 @@ module fv_chain
         taken_q <= '0;
       end else begin
         if (chain_en) begin
-          count_q <= count_q == '1 ? count_q : count_q + 1'b1;
+          count_q  <= count_q == '1 ? count_q : count_q + 1'b1;
           window_q <= {chain_link[N_MEMS], window_q[MARKER_W-1:1]};
         end
         if (shift_taken) begin
@@ -250,7 +250,7 @@ module fv_chain
   logic update_refused_q;
   logic update_answer;
 
-  assign marker_rule = count_q == COUNT_W'(open_length_q) + COUNT_W'(MARKER_W) && window_q == CHAIN_MARKER;
+  assign marker_rule   = count_q == COUNT_W'(open_length_q) + COUNT_W'(MARKER_W) && window_q == CHAIN_MARKER;
   assign update_answer = answer_valid && answer.cmd == LCH_UPDATE;
 
   always_ff @(posedge clk) begin
@@ -357,14 +357,18 @@ module fv_chain
       h_open : assert (u_rchain.open_q == (open_q || u_rchain.state_q inside {2'd2, 2'd3}));
       h_drain : assert (!(u_rchain.state_q inside {2'd2, 2'd3}) || u_rchain.cmd_q == LCH_UPDATE);
       h_quiet : assert (!controller_busy || !chain_en);
-      h_update : assert (!controller_busy || u_rchain.cmd_q != LCH_UPDATE ||
+      h_update :
+      assert (!controller_busy || u_rchain.cmd_q != LCH_UPDATE ||
                          (!update_refused_q && (u_rchain.state_q != 2'd1 || (u_rchain.marker_ok_q && marker_rule))));
-      h_capture_gap : assert (!(capture_cmd || (mg_valid && mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE})) ||
+      h_capture_gap :
+      assert (!(capture_cmd || (mg_valid && mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE})) ||
                               u_rchain.state_q == 2'd1 || close_past_q != '0);
       h_stream : assert (!tracking || stream_ok);
-      h_mismatch : assert (!(controller_busy && u_rchain.cmd_q == LCH_UPDATE && readout_q && marker_rule &&
+      h_mismatch :
+      assert (!(controller_busy && u_rchain.cmd_q == LCH_UPDATE && readout_q && marker_rule &&
                              32'(open_length_q) >= N_MEMS) || 32'(open_length_q) == LENGTH);
-      h_answer : assert (!(u_rchain.answer_valid_q && u_rchain.answer_q.cmd == LCH_UPDATE) ||
+      h_answer :
+      assert (!(u_rchain.answer_valid_q && u_rchain.answer_q.cmd == LCH_UPDATE) ||
                          (u_rchain.answer_q.refused == update_refused_q &&
                           (u_rchain.answer_q.refused || u_rchain.answer_q.marker_ok == marker_rule)));
     end
@@ -383,7 +387,8 @@ module fv_chain
           a_length_mismatch : assert (32'(open_length_q) == LENGTH);
         end
       end
-      a_out_follows : assert (!rst_n_past_q || out_valid == chain_en_past_q && out_data == (chain_en_past_q && chain_out_past_q));
+      a_out_follows :
+      assert (!rst_n_past_q || out_valid == chain_en_past_q && out_data == (chain_en_past_q && chain_out_past_q));
     end
   end
 
@@ -391,7 +396,8 @@ module fv_chain
   always_comb begin
     if (rst_n && !init_q) begin
       c_update_found : cover (update_answer && answer.marker_ok && readout_q && 32'(open_length_q) == LENGTH);
-      c_update_short : cover (update_answer && !answer.refused && readout_q && 32'(open_length_q) < LENGTH &&
+      c_update_short :
+      cover (update_answer && !answer.refused && readout_q && 32'(open_length_q) < LENGTH &&
                               32'(open_length_q) >= N_MEMS);
       c_update_long : cover (update_answer && !answer.refused && readout_q && 32'(open_length_q) > LENGTH);
     end
@@ -414,8 +420,13 @@ module fv_chain
   s_update_checked :
   assert property (@(posedge clk) disable iff (!rst_n) mg_valid && mg_op == MG_UPDATE |-> marker_rule && !update_refused_q);
   s_out_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_valid == $past(chain_en) &&
-      out_data == ($past(chain_en) && $past(chain_link[N_MEMS])));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_valid == $past(
+      chain_en
+  ) && out_data == ($past(
+      chain_en
+  ) && $past(
+      chain_link[N_MEMS]
+  )));
   s_update_refused :
   assert property (@(posedge clk) disable iff (!rst_n) update_answer |-> answer.refused == update_refused_q);
   s_update_marker :

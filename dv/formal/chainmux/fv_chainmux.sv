@@ -2,24 +2,24 @@
 module fv_chainmux
   import tj_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        boot_sel,
-    input logic                        fuse_sel,
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               boot_sel,
+    input logic                               fuse_sel,
     // owners: boot, fuse, engine
-    input logic        [          2:0] cmd_req,
-    input link_chain_e [          2:0] cmd,
+    input logic        [2:0]                  cmd_req,
+    input link_chain_e [2:0]                  cmd,
     input logic        [2:0][CHAIN_LEN_W-1:0] cmd_length,
-    input logic        [          2:0] release_req,
-    input logic        [          2:0] shift,
-    input logic        [          2:0] shift_data,
+    input logic        [2:0]                  release_req,
+    input logic        [2:0]                  shift,
+    input logic        [2:0]                  shift_data,
     // link port
-    input logic                        link_ack,
-    input logic                        link_refused,
-    input logic                        link_marker_ok,
-    input logic                        link_out_valid,
-    input logic                        link_out_data,
-    input logic                        link_ready
+    input logic                               link_ack,
+    input logic                               link_refused,
+    input logic                               link_marker_ok,
+    input logic                               link_out_valid,
+    input logic                               link_out_data,
+    input logic                               link_ready
 );
 
   localparam int BOOT = 0;
@@ -89,7 +89,7 @@ module fv_chainmux
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued_q <= '0;
-      owner_q <= '0;
+      owner_q  <= '0;
     end else begin
       owner_q <= owner;
       for (int p = 0; p < 3; p++) begin

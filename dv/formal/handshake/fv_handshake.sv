@@ -10,7 +10,7 @@ module fv_handshake #(
     input logic       dst_clk,
     input logic       dst_rst_n,
     input logic       dst_ready,
-    input logic       check_rst      // clears the records below, at the start only
+    input logic       check_rst   // clears the records below, at the start only
 );
 
   logic src_ready;

@@ -29,10 +29,10 @@ module fv_pipe #(
 
   // DELAY LINE
   // A beat is expected out only if no reset came while it was inside.
-  logic [DEPTH-1:0][ 1:0] valid_q;
+  logic [DEPTH-1:0][1:0] valid_q;
   logic [DEPTH-1:0][40:0] data_q;
   logic [DEPTH-1:0] clean_q;
-  logic [ 1:0] expect_valid;
+  logic [1:0] expect_valid;
   logic [40:0] expect_data;
   logic [1:0][31:0] sent_q;
   logic [1:0][31:0] received_q;

@@ -9,47 +9,47 @@ module fv_sched
       {(MAX_CLUSTERS * MAX_MEMS * TYPE_W - 140) {1'b0}}, 12'h011, 116'h0, 12'h100
     }
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
+    input logic                                     clk,
+    input logic                                     rst_n,
     // APB and the other register requesters
-    input logic                                            psel,
-    input logic                                            penable,
-    input logic                                            pwrite,
-    input logic        [APB_ADDR_W-1:0]                    paddr,
-    input logic        [APB_DATA_W-1:0]                    pwdata,
-    input logic        [           3:0]                    pstrb,
-    input logic                                            acc_req,
-    input logic                                            acc_write,
-    input logic        [APB_ADDR_W-1:0]                    acc_addr,
-    input logic        [APB_DATA_W-1:0]                    acc_wdata,
-    input logic                                            net_req,
-    input logic        [ CLUSTER_W-1:0]                    net_cluster,
-    input logic        [  MAX_MEMS-1:0]                    net_mask,
-    input logic                                            fuse_ack,
-    input logic                                            diag_ack,
-    input logic        [APB_DATA_W-1:0]                    ext_rdata,
-    input logic                                            ext_error,
+    input logic                                     psel,
+    input logic                                     penable,
+    input logic                                     pwrite,
+    input logic        [ APB_ADDR_W-1:0]            paddr,
+    input logic        [ APB_DATA_W-1:0]            pwdata,
+    input logic        [            3:0]            pstrb,
+    input logic                                     acc_req,
+    input logic                                     acc_write,
+    input logic        [ APB_ADDR_W-1:0]            acc_addr,
+    input logic        [ APB_DATA_W-1:0]            acc_wdata,
+    input logic                                     net_req,
+    input logic        [  CLUSTER_W-1:0]            net_cluster,
+    input logic        [   MAX_MEMS-1:0]            net_mask,
+    input logic                                     fuse_ack,
+    input logic                                     diag_ack,
+    input logic        [ APB_DATA_W-1:0]            ext_rdata,
+    input logic                                     ext_error,
     // chain engines, link status and the other hub units
-    input logic        [N_CLUSTERS-1:0]                    chain_busy,
-    input logic        [N_CLUSTERS-1:0]                    chain_ack,
-    input logic        [N_CLUSTERS-1:0]                    chain_link_error,
-    input logic        [N_CLUSTERS-1:0]                    chain_open,
-    input logic        [N_CLUSTERS-1:0]                    chain_error,
-    input logic        [APB_DATA_W-1:0]                    chain_rdata,
-    input logic        [CHAIN_LEN_W-1:0]                   chain_length,
-    input net_status_t [N_CLUSTERS-1:0]                    link_status,
-    input logic        [           2:0]                    err_valid,
-    input error_e      [           2:0]                    err_code,
-    input logic                                            repair_done,
-    input logic                                            boot_busy,
-    input logic                                            fuse_busy,
+    input logic        [ N_CLUSTERS-1:0]            chain_busy,
+    input logic        [ N_CLUSTERS-1:0]            chain_ack,
+    input logic        [ N_CLUSTERS-1:0]            chain_link_error,
+    input logic        [ N_CLUSTERS-1:0]            chain_open,
+    input logic        [ N_CLUSTERS-1:0]            chain_error,
+    input logic        [ APB_DATA_W-1:0]            chain_rdata,
+    input logic        [CHAIN_LEN_W-1:0]            chain_length,
+    input net_status_t [ N_CLUSTERS-1:0]            link_status,
+    input logic        [            2:0]            err_valid,
+    input error_e      [            2:0]            err_code,
+    input logic                                     repair_done,
+    input logic                                     boot_busy,
+    input logic                                     fuse_busy,
     // link ports
-    input logic        [N_CLUSTERS-1:0]                    link_idle,
-    input logic        [N_CLUSTERS-1:0]                    link_done,
-    input verdict_e    [N_CLUSTERS-1:0][LANES-1:0]         link_verdict,
-    input logic        [N_CLUSTERS-1:0]                    link_result_ack,
-    input logic        [N_CLUSTERS-1:0]                    link_result_refused,
-    input mem_result_t                                     link_result
+    input logic        [ N_CLUSTERS-1:0]            link_idle,
+    input logic        [ N_CLUSTERS-1:0]            link_done,
+    input verdict_e    [ N_CLUSTERS-1:0][LANES-1:0] link_verdict,
+    input logic        [ N_CLUSTERS-1:0]            link_result_ack,
+    input logic        [ N_CLUSTERS-1:0]            link_result_refused,
+    input mem_result_t                              link_result
 );
 
   localparam int GROUP_W = WEIGHT_W + 2;
@@ -245,7 +245,7 @@ module fv_sched
         end
       end
       if (sched_bus.start) begin
-        enabled_q <= sched_bus.enable;
+        enabled_q  <= sched_bus.enable;
         launched_q <= '0;
       end
     end
@@ -351,17 +351,20 @@ module fv_sched
   assign forming = sched_state > ST_FORM_SAME && sched_state <= ST_LAUNCH;
   assign members_ready = sched_state >= ST_FORM_ISSUE && sched_state <= ST_FORM_SIZE;
   assign headroom = sched_bus.budget - sched_bus.power;
-  assign tags_fit =
-      (!u_sched.u_scan.s3_valid_q || tag_holds(u_sched.u_scan.s3_checked, type_table, headroom, u_sched.pending_q, u_sched.running_q)) &&
-      (!u_sched.u_scan.s4_valid_q || tag_holds(u_sched.u_scan.s4_tag_q, type_table, headroom, u_sched.pending_q, u_sched.running_q)) &&
-      (!u_sched.u_scan.u_crit_cmp.valid1_q ||
-       tag_holds(u_sched.u_scan.u_crit_cmp.tag1_q, type_table, headroom, u_sched.pending_q, u_sched.running_q)) &&
-      (!u_sched.u_scan.u_crit_cmp.valid2_q ||
-       tag_holds(u_sched.u_scan.u_crit_cmp.tag2_q, type_table, headroom, u_sched.pending_q, u_sched.running_q)) &&
-      (!u_sched.u_scan.u_crit_cmp.valid_o ||
-       tag_holds(u_sched.u_scan.u_crit_cmp.tag_o, type_table, headroom, u_sched.pending_q, u_sched.running_q));
-  assign best_fits = !u_sched.best_found || u_sched.best_skip || u_sched.u_scan.best_q[TAG_W-2] &&
-      tag_holds(u_sched.u_scan.best_q, type_table, headroom, u_sched.pending_q, u_sched.running_q);
+  assign tags_fit = (!u_sched.u_scan.s3_valid_q || tag_holds(
+      u_sched.u_scan.s3_checked, type_table, headroom, u_sched.pending_q, u_sched.running_q
+  )) && (!u_sched.u_scan.s4_valid_q || tag_holds(
+      u_sched.u_scan.s4_tag_q, type_table, headroom, u_sched.pending_q, u_sched.running_q
+  )) && (!u_sched.u_scan.u_crit_cmp.valid1_q || tag_holds(
+      u_sched.u_scan.u_crit_cmp.tag1_q, type_table, headroom, u_sched.pending_q, u_sched.running_q
+  )) && (!u_sched.u_scan.u_crit_cmp.valid2_q || tag_holds(
+      u_sched.u_scan.u_crit_cmp.tag2_q, type_table, headroom, u_sched.pending_q, u_sched.running_q
+  )) && (!u_sched.u_scan.u_crit_cmp.valid_o || tag_holds(
+      u_sched.u_scan.u_crit_cmp.tag_o, type_table, headroom, u_sched.pending_q, u_sched.running_q
+  ));
+  assign best_fits = !u_sched.best_found || u_sched.best_skip || u_sched.u_scan.best_q[TAG_W-2] && tag_holds(
+      u_sched.u_scan.best_q, type_table, headroom, u_sched.pending_q, u_sched.running_q
+  );
   // The scan may still drain after the end of a run, while the next run's
   // time estimate has only begun, which takes longer than any drain.
   logic time_idle;
@@ -392,7 +395,7 @@ module fv_sched
 
   always_comb begin
     best_pending = '0;
-    best_typed = '0;
+    best_typed   = '0;
     for (int c = 0; c < N_CLUSTERS; c++) begin
       if (32'(u_sched.best_cluster) == c) begin
         best_pending = u_sched.pending_q[c];
@@ -405,7 +408,7 @@ module fv_sched
 
   always_comb begin
     members_ok = 1'b1;
-    lanes_ok = 1'b1;
+    lanes_ok   = 1'b1;
     for (int k = 0; k < LANES; k++) begin
       if (32'(k) < 32'(u_sched.count_q)) begin
         members_ok &= 32'(u_sched.member_q[k]) < N_MEMS && u_sched.same_q[u_sched.member_q[k]];
@@ -428,7 +431,8 @@ module fv_sched
       h_release : assert (u_sched.release_q == releasing_sum);
       h_release_pending : assert (u_sched.release_pending_q == (releasing_sum != '0));
       h_budget : assert (!u_sched.busy_q || u_sched.budget_q == sched_bus.budget);
-      h_state_busy : assert ((u_sched.busy_q || sched_state inside {ST_IDLE, ST_ABORT}) && (!u_sched.busy_q || sched_state != ST_IDLE) && sched_state <= ST_ABORT);
+      h_state_busy :
+      assert ((u_sched.busy_q || sched_state inside {ST_IDLE, ST_ABORT}) && (!u_sched.busy_q || sched_state != ST_IDLE) && sched_state <= ST_ABORT);
       h_scan_idle : assert (!pipe_busy || !scan_quiet);
       h_scan_drained : assert (pipe_busy || scan_idle);
       h_best_found : assert (sched_state < ST_FORM_SAME || sched_state > ST_LAUNCH || u_sched.best_found);
@@ -436,12 +440,15 @@ module fv_sched
       h_scan_count : assert (u_sched.u_scan.wait_q <= 4'd7 && 32'(u_sched.u_scan.index_q) <= N_CLUSTERS);
       h_tags_fit : assert (sched_state != 5'd5 || tags_fit);
       h_best_fits : assert (sched_state < 5'd5 || sched_state > ST_LAUNCH || best_fits);
-      h_fit_size : assert (sched_state <= 5'd8 || sched_state > ST_LAUNCH ||
+      h_fit_size :
+      assert (sched_state <= 5'd8 || sched_state > ST_LAUNCH ||
                            32'(type_table[u_sched.best_type].weight) * 32'(u_sched.fit_size_q) <= 32'(headroom));
-      h_first_taken : assert (sched_state <= ST_FORM_SAME || sched_state > ST_LAUNCH || u_sched.best_skip ||
+      h_first_taken :
+      assert (sched_state <= ST_FORM_SAME || sched_state > ST_LAUNCH || u_sched.best_skip ||
                               (u_sched.same_q[u_sched.best_first] && 32'(u_sched.best_first) < N_MEMS &&
                                (sched_state <= ST_FORM_COUNT || u_sched.count_q != '0)));
-      h_group_size : assert (sched_state != ST_LAUNCH || u_sched.best_skip ||
+      h_group_size :
+      assert (sched_state != ST_LAUNCH || u_sched.best_skip ||
                              u_sched.group_size_q <= u_sched.fit_size_q || u_sched.group_size_q == 3'd1);
       h_same : assert (!forming || (u_sched.same_q & ~(best_pending & best_typed)) == '0);
       h_count : assert (sched_state <= ST_FORM_COUNT || !forming || 32'(u_sched.count_q) <= 32'(N_MEMS));

@@ -4,7 +4,7 @@ module tb_formal;
 
   logic clk;
   logic check_rst;  // clears the harness records, at the start only
-  int errors = 0;
+  int   errors = 0;
 
   initial begin
     clk = 1'b0;
@@ -100,7 +100,9 @@ module tb_formal;
     for (int round = 0; round < 300; round++) begin
       chain_writes();
       length = u_chain.LENGTH;
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: length = $urandom_range(3, u_chain.LENGTH - 1);
         1: length = $urandom_range(u_chain.LENGTH + 1, u_chain.LENGTH + 20);
         default: ;
@@ -132,15 +134,39 @@ module tb_formal;
   logic [1:0] pipe_valid;
   logic [40:0] pipe_data;
 
-  fv_pipe #(.STAGES(0)) u_pipe0 (.clk(clk), .rst_n(pipe_rst_n), .valid_i(pipe_valid), .data_i(pipe_data), .check_rst(check_rst));
-  fv_pipe #(.STAGES(1)) u_pipe1 (.clk(clk), .rst_n(pipe_rst_n), .valid_i(pipe_valid), .data_i(pipe_data), .check_rst(check_rst));
-  fv_pipe #(.STAGES(4)) u_pipe4 (.clk(clk), .rst_n(pipe_rst_n), .valid_i(pipe_valid), .data_i(pipe_data), .check_rst(check_rst));
+  fv_pipe #(
+      .STAGES(0)
+  ) u_pipe0 (
+      .clk(clk),
+      .rst_n(pipe_rst_n),
+      .valid_i(pipe_valid),
+      .data_i(pipe_data),
+      .check_rst(check_rst)
+  );
+  fv_pipe #(
+      .STAGES(1)
+  ) u_pipe1 (
+      .clk(clk),
+      .rst_n(pipe_rst_n),
+      .valid_i(pipe_valid),
+      .data_i(pipe_data),
+      .check_rst(check_rst)
+  );
+  fv_pipe #(
+      .STAGES(4)
+  ) u_pipe4 (
+      .clk(clk),
+      .rst_n(pipe_rst_n),
+      .valid_i(pipe_valid),
+      .data_i(pipe_data),
+      .check_rst(check_rst)
+  );
 
   task automatic test_pipe();
     int beats = 0;
     for (int cycle = 0; cycle < 4000; cycle++) begin
       pipe_valid = 2'($urandom);
-      pipe_data = {9'($urandom), 32'($urandom)};
+      pipe_data  = {9'($urandom), 32'($urandom)};
       pipe_rst_n = $urandom_range(0, 200) != 0;
       beats += int'(u_pipe4.valid_o[0]);
       @(negedge clk);
@@ -277,7 +303,7 @@ module tb_formal;
       repeat (3000) begin
         @(negedge src_clk);
         src_valid = $urandom_range(0, 3) == 0;
-        src_data = 4'($urandom);
+        src_data  = 4'($urandom);
         if ($urandom_range(0, 400) == 0) src_rst_n = 1'b0;
         else if ($urandom_range(0, 3) == 0) src_rst_n = 1'b1;
       end
@@ -341,8 +367,8 @@ module tb_formal;
     repeat (4) @(negedge clk);
     if (name != "handshake") check_rst = 1'b0;
     chain_rst_n = 1'b1;
-    pipe_rst_n = 1'b1;
-    mux_rst_n = 1'b1;
+    pipe_rst_n  = 1'b1;
+    mux_rst_n   = 1'b1;
     @(negedge clk);
     case (name)
       "chain": test_chain();
