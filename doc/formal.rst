@@ -68,7 +68,6 @@ The inputs are free in every cycle except for these rules, which the cluster
 keeps:
 
 - Reset is asserted in the first cycle and not again.
-- load_verify is low. Verify classification is not covered here.
 - At load the entry is one of the entries above, and the repair state holds
   row addresses below 8 and column bits below 8 for every spare.
 - Failing words carry any of the eight bits, none included, with address
@@ -80,8 +79,10 @@ keeps:
 - No load in the three cycles after finish, so a result always belongs to
   the map it was computed from.
 
-Committed spares, bad spares, words outside the armed window and a new load
-in mid-stream are all left free.
+Committed spares, bad spares, verify loads, words outside the armed window
+and a new load in mid-stream are all left free. After a verify load the
+harness records no words in its map, so the analysis properties see an empty
+map there, which the analyzer must report as repairable with an empty repair.
 
 Properties
 ~~~~~~~~~~
@@ -106,13 +107,19 @@ a_must_repair                   a row whose failing bits, outside the committed 
 a_no_cover_when_unrepairable    when repairable is low, no placement covers the map   induct
 a_no_cover_when_all_failed      while all_failed is high, no placement covers the     induct
                                 words taken so far
+a_suspect_rows, a_suspect_cols, suspect_rows, suspect_cols and uncovered equal the      induct
+a_uncovered                     harness's classification of the words taken since
+                                the last verify load
 a_verdict                       repairable equals the enumerated check of the map     result
 a_early_exit                    all_failed is high exactly when the words taken so    exit
                                 far cannot be repaired (enumerated check)
 =============================== ===================================================== =======
 
-all_failed is compared with the words taken up to two cycles earlier, which
-is the specification's lag. a_repair_covers, a_free_spares_only and
+all_failed and the classification are compared with the words taken up to
+two cycles earlier, which is the specification's lag. The harness classifies
+each failing bit against the enabled spares of the verify load: the highest
+column holding the bit, else the highest row holding the word's row, else
+uncovered. a_repair_covers, a_free_spares_only and
 a_no_spare_twice give one half of the analyzer invariant of the
 requirements, and a_no_cover_when_unrepairable the other: a memory is
 declared repairable exactly when its good spares can cover every failing
@@ -159,8 +166,8 @@ Results
 ========= ======= ================ ====== =================================== ======
 Task      Mode    Engine           Depth  Reach                               Time
 ========= ======= ================ ====== =================================== ======
-induct    prove   smtbmc bitwuzla  5      unbounded (k-induction, k = 5)      47 s
-result    bmc     abc bmc3         9      results of maps of up to 3 words    43 s
+induct    prove   smtbmc bitwuzla  5      unbounded (k-induction, k = 5)      46 s
+result    bmc     abc bmc3         9      results of maps of up to 3 words    45 s
 exit      bmc     abc bmc3         7      all_failed after up to 3 words      41 s
 ========= ======= ================ ====== =================================== ======
 
@@ -175,8 +182,10 @@ We checked that the tasks can fail. With the must-repair comparison changed
 from greater to greater-or-equal in the sub-analyzer, the result task fails
 on a_verdict and a_no_cover_when_unrepairable, and the induct task does not
 close. With the row-slot match cut to two address bits, the result task
-fails on a_repair_covers and a_must_repair, and induct does not close. The
-unit bench fires h_survivors_cover on the second fault.
+fails on a_repair_covers and a_must_repair, and induct does not close. With
+the column suspects overwritten instead of accumulated, induct does not close
+on a_suspect_cols. The unit bench fires h_survivors_cover on the second
+fault.
 
 Not proved
 ~~~~~~~~~~
@@ -184,7 +193,6 @@ Not proved
 - The enumerated forms a_verdict and a_early_exit beyond the depths above.
   The unit bench unit_bira_formal runs the same harness on longer maps (up
   to 20 words, 4,000 maps per seed, three seeds), with every assertion on.
-- Verify classification (suspect_rows, suspect_cols, uncovered).
 - The full-size analyzer (four rows, two columns, 15 strings) and memories
   wider than eight bits. Its unit bench compares it with the model and the
   exhaustive solver.

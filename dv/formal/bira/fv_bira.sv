@@ -75,9 +75,12 @@ module fv_bira
 
   // SPARES AT LOAD
   logic armed;
+  logic verifying;  // loaded with load_verify: classify only
   logic [2:0] col_bits;
   logic col_high;
   spares_t fixed;
+  spares_t active;  // every enabled spare, for classification
+  spares_t load_active;
   logic [SPARE_ROWS-1:0] free_rows;
   logic [SPARE_COLS-1:0] free_cols;
   spares_t load_fixed;
@@ -89,27 +92,35 @@ module fv_bira
       load_fixed.row_en[i] = i < int'(entry.spare_rows) && state.row_en[i] && state.row_committed[i];
       load_fixed.row_addr[i] = state.row_addr[i][ROW_BITS-1:0];
       load_free_rows[i] = i < int'(entry.spare_rows) && row_good[i] && !load_fixed.row_en[i];
+      load_active.row_en[i] = i < int'(entry.spare_rows) && state.row_en[i];
+      load_active.row_addr[i] = load_fixed.row_addr[i];
     end
     for (int j = 0; j < SPARE_COLS; j++) begin
       load_fixed.col_en[j] = j < int'(entry.spare_cols) && state.col_en[j] && state.col_committed[j];
       load_fixed.col_bit[j] = state.col_bit[j][WIDTH_BITS-1:0];
       load_free_cols[j] = j < int'(entry.spare_cols) && col_good[j] && !load_fixed.col_en[j];
+      load_active.col_en[j] = j < int'(entry.spare_cols) && state.col_en[j];
+      load_active.col_bit[j] = load_fixed.col_bit[j];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed <= 1'b0;
+      verifying <= 1'b0;
       col_bits <= '0;
       col_high <= 1'b0;
       fixed <= '0;
+      active <= '0;
       free_rows <= '0;
       free_cols <= '0;
     end else if (load) begin
       armed <= 1'b1;
+      verifying <= load_verify;
       col_bits <= entry.col_bits;
       col_high <= entry.col_high;
       fixed <= load_fixed;
+      active <= load_active;
       free_rows <= load_free_rows;
       free_cols <= load_free_cols;
     end else if (finish) begin
@@ -118,7 +129,7 @@ module fv_bira
   end
 
   // FAIL MAP
-  // seen holds every word taken before this cycle. lagged trails it by one cycle and is cleared
+  // seen holds every word taken for analysis before this cycle. lagged trails it by one cycle and is cleared
   // one cycle after load, so it lines up with all_failed.
   logic word_taken;
   logic [ROW_BITS-1:0] word_row;
@@ -131,7 +142,7 @@ module fv_bira
   always_ff @(posedge clk) begin
     if (!rst_n || load) begin
       seen <= '0;
-    end else if (word_taken) begin
+    end else if (word_taken && !verifying) begin
       seen[word_row] <= seen[word_row] | word_bits;
     end
   end
@@ -141,6 +152,70 @@ module fv_bira
       lagged <= '0;
     end else begin
       lagged <= seen;
+    end
+  end
+
+  // VERIFY CLASSIFICATION
+  // Each bit goes to the highest enabled column holding it, else to the highest enabled row holding
+  // the word's row, else it is uncovered. The stage register lines the sums up with the lane's lag.
+  logic [MAX_SPARE_ROWS-1:0] word_rows;
+  logic [MAX_SPARE_COLS-1:0] word_cols;
+  logic word_uncovered;
+  logic [MAX_SPARE_ROWS-1:0] staged_rows;
+  logic [MAX_SPARE_COLS-1:0] staged_cols;
+  logic staged_uncovered;
+  logic [MAX_SPARE_ROWS-1:0] expected_rows;
+  logic [MAX_SPARE_COLS-1:0] expected_cols;
+  logic expected_uncovered;
+
+  always_comb begin
+    word_rows = '0;
+    word_cols = '0;
+    word_uncovered = 1'b0;
+    for (int b = 0; b < WIDTH; b++) begin
+      logic found;
+      found = 1'b0;
+      for (int j = SPARE_COLS - 1; j >= 0; j--) begin
+        if (!found && active.col_en[j] && int'(active.col_bit[j]) == b) begin
+          found = 1'b1;
+          if (word_bits[b]) word_cols[j] = 1'b1;
+        end
+      end
+      for (int i = SPARE_ROWS - 1; i >= 0; i--) begin
+        if (!found && active.row_en[i] && active.row_addr[i] == word_row) begin
+          found = 1'b1;
+          if (word_bits[b]) word_rows[i] = 1'b1;
+        end
+      end
+      if (!found && word_bits[b]) word_uncovered = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) begin
+      staged_rows <= '0;
+      staged_cols <= '0;
+      staged_uncovered <= 1'b0;
+    end else if (word_taken && verifying) begin
+      staged_rows <= word_rows;
+      staged_cols <= word_cols;
+      staged_uncovered <= word_uncovered;
+    end else begin
+      staged_rows <= '0;
+      staged_cols <= '0;
+      staged_uncovered <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (load && load_verify)) begin
+      expected_rows <= '0;
+      expected_cols <= '0;
+      expected_uncovered <= 1'b0;
+    end else begin
+      expected_rows <= expected_rows | staged_rows;
+      expected_cols <= expected_cols | staged_cols;
+      expected_uncovered <= expected_uncovered | staged_uncovered;
     end
   end
 
@@ -193,10 +268,14 @@ module fv_bira
   logic [CHOICES-1:0][CHOICES-1:0][CHOICES-1:0] placement_covers;
   logic verdict;
 
+  logic [WIDTH-1:0] active_bits;
+
   always_comb begin
-    fixed_bits = '0;
+    fixed_bits  = '0;
+    active_bits = '0;
     for (int j = 0; j < SPARE_COLS; j++) begin
       if (fixed.col_en[j]) fixed_bits[fixed.col_bit[j]] = 1'b1;
+      if (active.col_en[j]) active_bits[active.col_bit[j]] = 1'b1;
     end
   end
 
@@ -515,17 +594,19 @@ module fv_bira
   end
 
   always_comb begin
-    config_held = dut.armed == armed && !dut.verify_mode;
+    config_held = dut.armed == armed && dut.verify_mode == verifying;
     config_held &= dut.free_rows == MAX_SPARE_ROWS'(free_rows) && dut.free_cols == MAX_SPARE_COLS'(free_cols);
     config_held &= int'(dut.row_budget) == $countones(free_rows) && int'(dut.col_budget) == $countones(free_cols);
     config_held &= dut.hall_ok == hall_expected;
-    config_held &= dut.fixed_row_en == MAX_SPARE_ROWS'(fixed.row_en);
+    config_held &= dut.fixed_row_en == MAX_SPARE_ROWS'(verifying ? active.row_en : fixed.row_en);
     for (int i = 0; i < SPARE_ROWS; i++) begin
       config_held &= dut.fixed_row_addr[i] == ROW_W'(fixed.row_addr[i]);
     end
-    config_held &= dut.fixed_col_supply == MAX_SPARE_COLS'(fixed.col_en);
+    config_held &= dut.fixed_col_supply == MAX_SPARE_COLS'(verifying ? active.col_en : fixed.col_en);
     config_held &= dut.fixed_col_bit[0] == BIT_W'(fixed.col_bit[0]);
-    config_held &= dut.fixed_col_mask == DATA_W'(fixed_bits);
+    config_held &= dut.fixed_col_mask == DATA_W'(verifying ? active_bits : fixed_bits);
+    config_held &= active.row_addr == fixed.row_addr && active.col_bit == fixed.col_bit;
+    config_held &= (active.row_en & fixed.row_en) == fixed.row_en && (active.col_en & fixed.col_en) == fixed.col_en;
     config_held &= dut.row_mask == ROW_W'(ROWS - 1) && dut.col_shift == col_bits && dut.col_high == col_high;
     config_held &= !armed || (col_bits >= 3'd2 && col_bits <= 3'd4);
     config_held &= (free_rows & fixed.row_en) == '0 && (free_cols & fixed.col_en) == '0;
@@ -538,7 +619,6 @@ module fv_bira
   always_ff @(posedge clk) first <= 1'b0;
   always_comb if (first) assume (!rst_n);
   always_comb if (started) assume (rst_n);
-  always_comb assume (!load_verify);
   always_comb if (load) assume (legal_entry && legal_state);
   always_comb if (word_valid) assume (legal_word);
   always_comb if (load) assume (!word_valid && finish_late == '0);
@@ -579,9 +659,15 @@ module fv_bira
   assert property (@(posedge clk) !(started && lane.all_failed) || !probe_covers);
   a_result_follows_exit :
   assert property (@(posedge clk) !(started && lane.result_valid) || lane.repairable == !exit_at_finish);
+  a_suspect_rows :
+  assert property (@(posedge clk) !started || lane.suspect_rows == expected_rows);
+  a_suspect_cols :
+  assert property (@(posedge clk) !started || lane.suspect_cols == expected_cols);
+  a_uncovered :
+  assert property (@(posedge clk) !started || lane.uncovered == expected_uncovered);
 
   // HELPER INVARIANTS
-  logic [SPARE_ROWS-1:0][ROW_BITS:0] last_probe_rows;
+  logic [SPARE_ROWS-1:0][  ROW_BITS:0] last_probe_rows;
   logic [SPARE_COLS-1:0][WIDTH_BITS:0] last_probe_cols;
 
   always_ff @(posedge clk) begin
@@ -618,7 +704,7 @@ module fv_bira
 
   // INPUT RULES
   m_load_alone :
-  assume property (@(posedge clk) disable iff (!rst_n) load |-> !word_valid && !load_verify);
+  assume property (@(posedge clk) disable iff (!rst_n) load |-> !word_valid);
   m_load_entry :
   assume property (@(posedge clk) disable iff (!rst_n) load |-> legal_entry && legal_state);
   m_no_load_behind_word :
@@ -661,6 +747,35 @@ module fv_bira
   assert property (@(posedge clk) disable iff (!rst_n) lane.all_failed && !load |=> lane.all_failed);
   a_exit_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) load |=> !lane.all_failed);
+  a_classes_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && load_verify |=> lane.suspect_rows == '0 && lane.suspect_cols == '0 && !lane.uncovered);
+  a_classes_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load && load_verify) && !$past(
+      word_taken
+  ) |=> $stable(
+      lane.suspect_rows
+  ) && $stable(
+      lane.suspect_cols
+  ) && $stable(
+      lane.uncovered
+  ));
+  a_word_classified :
+  assert property (@(posedge clk) disable iff (!rst_n) word_taken && verifying |-> ##STATE_LAG
+      (lane.suspect_rows & $past(
+      word_rows, STATE_LAG
+  )) == $past(
+      word_rows, STATE_LAG
+  ) && (lane.suspect_cols & $past(
+      word_cols, STATE_LAG
+  )) == $past(
+      word_cols, STATE_LAG
+  ) && (lane.uncovered || !$past(
+      word_uncovered, STATE_LAG
+  )));
+  a_suspects_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) started |->
+      lane.suspect_rows == expected_rows && lane.suspect_cols == expected_cols && lane.uncovered == expected_uncovered);
   a_exit_after_word :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(lane.all_failed) |-> $past(word_taken, STATE_LAG));
   a_no_cover_when_unrepairable :

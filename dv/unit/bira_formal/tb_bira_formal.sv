@@ -68,6 +68,7 @@ module tb_bira_formal;
     if (check_must_repair) must_repair++;
     if (check_exit) exit_checks++;
     if (check_exit && harness.lane.all_failed) exits++;
+    if (harness.lane.suspect_rows != '0 || harness.lane.suspect_cols != '0 || harness.lane.uncovered) suspects++;
     if (cycles > WATCHDOG_CYCLES) begin
       $display("TEST FAILED: bira_formal (watchdog after %0d cycles)", WATCHDOG_CYCLES);
       $fatal(1, "watchdog");
@@ -79,6 +80,8 @@ module tb_bira_formal;
   int unsigned with_committed;
   int unsigned reloads;
   int unsigned dropped;
+  int unsigned verify_runs;
+  int unsigned suspects;
   type_entry_t current;
   logic [ROWS-1:0] hot_rows;
   logic [WIDTH-1:0] hot_bits;
@@ -89,6 +92,7 @@ module tb_bira_formal;
 
   task automatic idle();
     load = 1'b0;
+    load_verify = 1'b0;
     word_valid = 1'b0;
     word_addr = ADDR_W'($urandom);
     word_bits = WIDTH'($urandom);
@@ -109,7 +113,7 @@ module tb_bira_formal;
   endtask
 
   // Geometry, spare flags and committed spares, some of them on the rows and bits that will fail.
-  task automatic start_load();
+  task automatic start_load(bit classify = 1'b0);
     type_entry_t   e;
     repair_state_t s;
     e = type_entry_t'({$urandom, $urandom});
@@ -134,7 +138,13 @@ module tb_bira_formal;
     end
     if ((s.row_en & s.row_committed) != '0 || (s.col_en & s.col_committed) != '0) with_committed++;
 
+    if (classify) begin
+      for (int i = 0; i < MAX_SPARE_ROWS; i++) s.row_en[i] = chance(60);
+      for (int j = 0; j < MAX_SPARE_COLS; j++) s.col_en[j] = chance(60);
+    end
+
     load = 1'b1;
+    load_verify = classify;
     entry = e;
     state = s;
     row_good = '1;
@@ -205,13 +215,16 @@ module tb_bira_formal;
 
   task automatic run_one();
     int unsigned words;
+    bit classify;
 
     hot_rows = '0;
     hot_bits = '0;
     for (int k = $urandom_range(3, 0); k > 0; k--) hot_rows[$urandom_range(ROWS-1, 0)] = 1'b1;
     if (chance(70)) hot_bits[$urandom_range(WIDTH-1, 0)] = 1'b1;
 
-    start_load();
+    classify = chance(20);
+    if (classify) verify_runs++;
+    start_load(classify);
 
     words = $urandom_range(8, 0);
     if (chance(10)) words = $urandom_range(20, 9);
@@ -260,7 +273,8 @@ module tb_bira_formal;
     with_committed = 0;
     reloads = 0;
     dropped = 0;
-    load_verify = 1'b0;
+    verify_runs = 0;
+    suspects = 0;
     idle();
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -274,9 +288,11 @@ module tb_bira_formal;
              finishes, results, repairable, results - repairable, must_repair);
     $display("bira_formal: %0d with committed spares, %0d reloads, %0d dropped words, %0d exit checks, %0d early exits",
              with_committed, reloads, dropped, exit_checks, exits);
+    $display("bira_formal: %0d verify runs, %0d cycles with a suspect or an uncovered bit", verify_runs, suspects);
 
     counted = results == finishes && results == runs && repairable > 0 && results > repairable;
     counted &= must_repair > 0 && exit_checks > 0 && exits > 0 && with_committed > 0;
+    counted &= verify_runs > 0 && suspects > 0;
     if (counted) begin
       $display("TEST PASSED: bira_formal (seed %0d)", seed);
       $finish;
