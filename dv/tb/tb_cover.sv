@@ -562,7 +562,8 @@ module tb_cover_hub
   cov_fuse_pulse: cover property (@(posedge clk) armed && rst_n && fuse_pgm);
   cov_fuse_read: cover property (@(posedge clk) armed && rst_n && fuse_rd);
   cov_fuse_pulse_trst: cover property (@(posedge clk) armed && fuse_pgm && !trst_n && $past(trst_n));
-  cov_fuse_pulse_tap_reset: cover property (@(posedge tck) armed && fuse_pgm && tms_reset);
+  cov_fuse_pulse_tap_reset: cover property (@(posedge tck) armed && trst_n && tms && fuse_pgm &&
+                                            (tap_state == SEL_IR || tap_state == TLR));
   cov_fuse_pulse_clk_reset: cover property (@(posedge clk) armed && !rst_n && $past(fuse_pgm));
   cov_fuse_programmed: cover property (@(posedge clk) armed && ev_fuse_programmed);
   cov_fuse_empty: cover property (@(posedge clk) armed && ev_fuse_empty);

@@ -137,6 +137,79 @@ class test_cover_abort_columns extends test_abort_phases;
   endtask
 endclass
 
+// REFUSALS
+// A START while an APB chain is open, writes to left-out units, refused log writes, an empty
+// fuse pass and a PROGRAM while one cluster's link is down.
+class test_cover_refusals extends tb_link_test;
+  virtual task body();
+    int cluster = N_CLUSTERS - 1;
+    bit [31:0] word;
+    bit [31:0] earlier;
+    int polls = 0;
+    int pulses;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    standard_setup();
+
+    // START with a chain open
+    env.chain_command(0, 2);
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ARRAY, 1);
+    expect_error(ERR_BUSY, "START with a chain open");
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(word[1], "a refused START closed the chain");
+    env.chain_command(0, 5);
+
+    if (!HAS_OPTIONS) begin
+      env.apb.write(tb_fuse_test::REG_FUSE_PULSE, 32'd50, 1);
+      expect_error(ERR_NOT_BUILT, "a fuse register write without fuses");
+      env.apb.write(REG_DIAG_CTRL, 32'h1, 1);
+      expect_error(ERR_NOT_BUILT, "a log register write without the log");
+      env.apb.read(tb_fuse_test::REG_FUSE_PULSE, word);
+      env.check(word == 0, $sformatf("FUSE_PULSE reads 0x%08h without fuses", word));
+      checked_run();
+      return;
+    end
+
+    // log window
+    env.apb.write(REG_DIAG_COUNT, 32'h5, 1);
+    env.apb.write(16'h05F0, 32'h1, 1);
+    expect_error(ERR_NONE, "refused log writes");
+
+    // empty pass
+    pulses = tb_fuse_pkg::pulses.size();
+    env.apb.write(tb_fuse_test::REG_FUSE_CTRL, 32'h1);
+    do begin
+      env.idle(20);
+      env.apb.read(tb_fuse_test::REG_FUSE_STATUS, word);
+      polls++;
+    end while (word[0] && polls < 2000);
+    env.check(word[1] && !word[2] && !word[3] && word[15:8] == 0,
+              $sformatf("FUSE_STATUS 0x%08h after a pass with no new spare", word));
+    env.check(tb_fuse_pkg::pulses.size() == pulses, "a pass with no new spare pulsed a fuse bit");
+    expect_error(ERR_NONE, "a pass with no new spare");
+
+    // PROGRAM with a link down: the cluster's reset takes the link down, and with its downstream
+    // beats dropped no DN_SYNC brings it back.
+    earlier = word;
+    env.links.down_drop[cluster] = 1'b1;
+    env.pulse_reset(BLOCK_CLUSTER, cluster, 0, 3);
+    polls = 0;
+    while (tb_link_pkg::ready[cluster] && polls++ < 1000) env.idle(1);
+    env.check(!tb_link_pkg::ready[cluster], $sformatf("link %0d still up after its cluster's reset", cluster));
+    env.idle(40);
+    env.apb.write(REG_ERROR, 32'h0);
+    env.apb.write(tb_fuse_test::REG_FUSE_CTRL, 32'h1, 1);
+    expect_error(ERR_LINK, "PROGRAM with a link down");
+    env.apb.read(tb_fuse_test::REG_FUSE_STATUS, word);
+    env.check(word == earlier, $sformatf("FUSE_STATUS 0x%08h after a refused PROGRAM, was 0x%08h", word, earlier));
+    env.links.down_drop[cluster] = 1'b0;
+    wait_links("the link came back");
+    env.apb.write(REG_ERROR, 32'h0);
+    checked_run();
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic tb_test create_cover_test(string name);
   case (name)
@@ -150,6 +223,10 @@ function automatic tb_test create_cover_test(string name);
     end
     "cover_abort_columns": begin
       test_cover_abort_columns t = new();
+      return t;
+    end
+    "cover_refusals": begin
+      test_cover_refusals t = new();
       return t;
     end
     default: return null;
