@@ -61,12 +61,14 @@ class tb_test;
   endfunction
 
   // The memories' contents are scrambled before each run, so no prediction can lean on what
-  // a previous run left behind.
+  // a previous run left behind. A zero limit takes eight times the model's lower bound on the
+  // run time plus 50,000 cycles.
   task run_and_check(bit [31:0] phases, longint unsigned max_cycles = 1_000_000, bit cut_ok = 0);
     bit done;
     foreach (srams[num]) srams[num].scramble_contents();
     build_model();
     model.predict_all(phase_sel(phases));
+    if (max_cycles == 0) max_cycles = 50_000 + 8 * longint'(model.lower_bound_cycles(phase_sel(phases)));
     env.run(phases, max_cycles, done);
     if (!done) return;
     check_results(phases, cut_ok);

@@ -214,7 +214,7 @@ class test_power_parallel extends tb_test;
       running = 1;
       fork
         begin
-          run_and_check(CTRL_ALL);
+          run_and_check(CTRL_ALL, 0);
           running = 0;
         end
         watch_power();
