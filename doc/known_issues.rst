@@ -16,12 +16,37 @@ Checks not in CI yet
   by concurrent assertions in every simulation, and tj_bira builds the
   three-string instance that the proof will use.
 - **Full-size configuration.** The 32 x 32 configuration (fullsize and
-  fullsize_full) does not build in reasonable time. Verilator was still
-  elaborating the build with fuses after more than ten CPU minutes at
-  4.3 GB, and builds on a loaded eight-core machine were stopped after 30
-  and 90 minutes. Its list is dv/tests/cases/fullsize_full.boot.list, which
-  CI does not run. So the smoke run of 1,024 memories and the boot
-  acceptance test at full size have no result.
+  fullsize_full) still does not build in CI time, so the smoke run of 1,024
+  memories and the boot acceptance test at full size have no result. The
+  cost grows with the number of clusters, not with the memories. With two
+  clusters, 16 and 32 memories a cluster verilate in the same time, while
+  every added cluster costs about 10 CPU seconds of Verilator and 13 MB of
+  C++. Verilator gives every tj_cluster instance its own copy of the
+  cluster's code, because after port substitution the functions refer to
+  signals of their own instance. At 32 clusters Verilator ran for about 14
+  minutes at 5.2 GB and wrote 433 MB of C++, which we stopped before it was
+  compiled. Collars, memory models, their checkers and the per-memory
+  interfaces are not the cause.
+- **Cluster as a hierarchical block.** Verilating tj_cluster once as a
+  Verilator hierarchical block (hier_block) would make the cost one cluster.
+  With Verilator 5.052 it does not work yet:
+
+  - The block's own run inherits -fno-inline, which breaks modport
+    resolution inside the block (Modport item not found). Adding -finline
+    to the configuration avoids it.
+  - The block's own run reads every source file. Class tasks in tb_env_pkg
+    and tb_tests_pkg make nonblocking assignments to virtual interface
+    signals, which Verilator implements with delays, and delays are refused
+    in a block (Unsupported: --lib-create with --timing and delays).
+  - tb_cover.sv connects tb_top.clk to the checker it binds into
+    tj_bira_if, and that name cannot be resolved inside the block.
+  - With the testbench sources removed from the block's argument file by
+    hand, the block verilated in 35 seconds into 7.7 MB of C++, but the
+    top-level run still elaborated tj_cluster in full at every position
+    (321 MB of tj_cluster C++) instead of using the block. We have not
+    found why. A small case with a parameterized block, a parameter from a
+    package, a bind and -finline does use its block.
+
 - **Boot time at 1,024 memories.** Not measured at the top level (see the
   item above). The loader's unit testbench (unit_boot, budget tests), with
   32 chain models of 32 memories and 150 records in four passes at two link
@@ -56,8 +81,8 @@ Targets missed
   which must pass within 60 minutes, has not been measured. From the CPU
   time it would take about 50 minutes with perfect use of both cores, so
   it is at risk.
-- **Full-size configuration in CI.** Not met, see above. The 32 x 32 build
-  does not fit CI's time.
+- **Full-size configuration in CI.** Not met, see above. A 32 x 32 build
+  with every cluster verilated separately does not fit CI's time.
 
 Weaknesses found by reasoning
 -----------------------------
