@@ -67,7 +67,8 @@ Assumptions
 The inputs are free in every cycle except for these rules, which the cluster
 keeps:
 
-- Reset is asserted in the first cycle and not again.
+- Reset is asserted in the first cycle and may come again in any cycle.
+  The checks resume in the second cycle after a reset.
 - At load the entry is one of the entries above, and the repair state holds
   row addresses below 8 and column bits below 8 for every spare.
 - Failing words carry any of the eight bits, none included, with address
@@ -192,8 +193,10 @@ Not proved
 
 - The enumerated forms a_verdict and a_early_exit beyond the depths above.
   The unit bench unit_bira_formal runs the same harness on longer maps (up
-  to 20 words, 4,000 maps per seed, three seeds), with every assertion on.
+  to 20 words, 4,000 runs per seed on three seeds, a fifth of them verify
+  loads and about one in twenty cut by a reset), with every assertion on.
 - The full-size analyzer (four rows, two columns, 15 strings) and memories
   wider than eight bits. Its unit bench compares it with the model and the
   exhaustive solver.
-- Resets after the first, and a load before result_valid.
+- A load in the three cycles after finish, where the specification does not
+  say which map the result belongs to.

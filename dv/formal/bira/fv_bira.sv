@@ -618,7 +618,10 @@ module fv_bira
   logic first = 1'b1;
   always_ff @(posedge clk) first <= 1'b0;
   always_comb if (first) assume (!rst_n);
-  always_comb if (started) assume (rst_n);
+
+  // checks run from the second cycle out of every reset
+  logic live;
+  assign live = started && rst_n;
   always_comb if (load) assume (legal_entry && legal_state);
   always_comb if (word_valid) assume (legal_word);
   always_comb if (load) assume (!word_valid && finish_late == '0);
@@ -633,38 +636,38 @@ module fv_bira
 
   // PROPERTIES
   a_result_timing :
-  assert property (@(posedge clk) !started || lane.result_valid == finish_late[RESULT_LAT]);
+  assert property (@(posedge clk) !live || lane.result_valid == finish_late[RESULT_LAT]);
   a_verdict :
-  assert property (@(posedge clk) !(started && lane.result_valid) || lane.repairable == verdict);
+  assert property (@(posedge clk) !(live && lane.result_valid) || lane.repairable == verdict);
   a_repair_covers :
-  assert property (@(posedge clk) !(started && lane.result_valid && lane.repairable) || returned_covers);
+  assert property (@(posedge clk) !(live && lane.result_valid && lane.repairable) || returned_covers);
   a_free_spares_only :
-  assert property (@(posedge clk) !(started && lane.result_valid && lane.repairable) || spares_free_only);
+  assert property (@(posedge clk) !(live && lane.result_valid && lane.repairable) || spares_free_only);
   a_no_spare_twice :
-  assert property (@(posedge clk) !(started && lane.result_valid) || !spare_twice);
+  assert property (@(posedge clk) !(live && lane.result_valid) || !spare_twice);
   a_within_array :
-  assert property (@(posedge clk) !(started && lane.result_valid) || within_array);
+  assert property (@(posedge clk) !(live && lane.result_valid) || within_array);
   a_must_repair :
-  assert property (@(posedge clk) !(started && lane.result_valid && lane.repairable) || must_rows_taken);
+  assert property (@(posedge clk) !(live && lane.result_valid && lane.repairable) || must_rows_taken);
   a_empty_when_unrepairable :
-  assert property (@(posedge clk) !(started && lane.result_valid && !lane.repairable) || lane.repair == '0);
+  assert property (@(posedge clk) !(live && lane.result_valid && !lane.repairable) || lane.repair == '0);
   a_result_held :
-  assert property (@(posedge clk) !started || lane.result_valid ||
+  assert property (@(posedge clk) !live || lane.result_valid ||
                    (lane.repairable == last_repairable && lane.repair == last_repair));
   a_early_exit :
-  assert property (@(posedge clk) !started || lane.all_failed == !verdict);
+  assert property (@(posedge clk) !live || lane.all_failed == !verdict);
   a_no_cover_when_unrepairable :
-  assert property (@(posedge clk) !(started && lane.result_valid && !lane.repairable) || !probe_covers);
+  assert property (@(posedge clk) !(live && lane.result_valid && !lane.repairable) || !probe_covers);
   a_no_cover_when_all_failed :
-  assert property (@(posedge clk) !(started && lane.all_failed) || !probe_covers);
+  assert property (@(posedge clk) !(live && lane.all_failed) || !probe_covers);
   a_result_follows_exit :
-  assert property (@(posedge clk) !(started && lane.result_valid) || lane.repairable == !exit_at_finish);
+  assert property (@(posedge clk) !(live && lane.result_valid) || lane.repairable == !exit_at_finish);
   a_suspect_rows :
-  assert property (@(posedge clk) !started || lane.suspect_rows == expected_rows);
+  assert property (@(posedge clk) !live || lane.suspect_rows == expected_rows);
   a_suspect_cols :
-  assert property (@(posedge clk) !started || lane.suspect_cols == expected_cols);
+  assert property (@(posedge clk) !live || lane.suspect_cols == expected_cols);
   a_uncovered :
-  assert property (@(posedge clk) !started || lane.uncovered == expected_uncovered);
+  assert property (@(posedge clk) !live || lane.uncovered == expected_uncovered);
 
   // HELPER INVARIANTS
   logic [SPARE_ROWS-1:0][  ROW_BITS:0] last_probe_rows;
@@ -680,25 +683,25 @@ module fv_bira
   always_comb if (started) assume (probe_rows == last_probe_rows && probe_cols == last_probe_cols);
 
   h_config :
-  assert property (@(posedge clk) !(started && loaded) || config_held);
+  assert property (@(posedge clk) !(live && loaded) || config_held);
   h_idle_before_load :
-  assert property (@(posedge clk) !started || loaded || (!armed && !dut.armed && lagged == '0));
+  assert property (@(posedge clk) !live || loaded || (!armed && !dut.armed && lagged == '0));
   h_slots_in_array :
-  assert property (@(posedge clk) !started || &slots_in_array);
+  assert property (@(posedge clk) !live || &slots_in_array);
   h_slots_consistent :
-  assert property (@(posedge clk) !started || &slots_consistent);
+  assert property (@(posedge clk) !live || &slots_consistent);
   h_decisions_counted :
-  assert property (@(posedge clk) !started || &decisions_counted);
+  assert property (@(posedge clk) !live || &decisions_counted);
   h_survivors_cover :
-  assert property (@(posedge clk) !started || &(~alive | slots_cover));
+  assert property (@(posedge clk) !live || &(~alive | slots_cover));
   h_same_prefix_r :
-  assert property (@(posedge clk) !started || !shares_prefix(0, 1, 1) || same_state(0, 1));
+  assert property (@(posedge clk) !live || !shares_prefix(0, 1, 1) || same_state(0, 1));
   h_same_start_0 :
-  assert property (@(posedge clk) !started || !shares_prefix(0, 2, 0) || same_state(0, 2));
+  assert property (@(posedge clk) !live || !shares_prefix(0, 2, 0) || same_state(0, 2));
   h_same_start_1 :
-  assert property (@(posedge clk) !started || !shares_prefix(1, 2, 0) || same_state(1, 2));
+  assert property (@(posedge clk) !live || !shares_prefix(1, 2, 0) || same_state(1, 2));
   h_survivor_within_probe :
-  assert property (@(posedge clk) !started || !probe_covers || |(alive & slots_within_probe));
+  assert property (@(posedge clk) !live || !probe_covers || |(alive & slots_within_probe));
 
 `else
 

@@ -81,6 +81,7 @@ module tb_bira_formal;
   int unsigned reloads;
   int unsigned dropped;
   int unsigned verify_runs;
+  int unsigned resets;
   int unsigned suspects;
   type_entry_t current;
   logic [ROWS-1:0] hot_rows;
@@ -231,6 +232,15 @@ module tb_bira_formal;
     for (int n = 0; n < words; n++) begin
       if (chance(20)) repeat ($urandom_range(3, 1)) step();
 
+      // a reset in mid-stream ends the run without a result
+      if (chance(1)) begin
+        resets++;
+        rst_n = 1'b0;
+        repeat ($urandom_range(3, 1)) step();
+        rst_n = 1'b1;
+        return;
+      end
+
       // a fresh load in mid-stream, never right behind a word
       if (chance(2)) begin
         step();
@@ -274,6 +284,7 @@ module tb_bira_formal;
     reloads = 0;
     dropped = 0;
     verify_runs = 0;
+    resets = 0;
     suspects = 0;
     idle();
     rst_n = 1'b0;
@@ -284,15 +295,16 @@ module tb_bira_formal;
     for (int run = 0; run < runs; run++) run_one();
     repeat (4) step();
 
-    $display("bira_formal: %0d runs, %0d results, %0d repairable, %0d unrepairable, %0d with a must-repair row",
+    $display("bira_formal: %0d finishes, %0d results, %0d repairable, %0d unrepairable, %0d with a must-repair row",
              finishes, results, repairable, results - repairable, must_repair);
     $display("bira_formal: %0d with committed spares, %0d reloads, %0d dropped words, %0d exit checks, %0d early exits",
              with_committed, reloads, dropped, exit_checks, exits);
-    $display("bira_formal: %0d verify runs, %0d cycles with a suspect or an uncovered bit", verify_runs, suspects);
+    $display("bira_formal: %0d verify runs, %0d cycles with a suspect or an uncovered bit, %0d resets", verify_runs,
+             suspects, resets);
 
-    counted = results == finishes && results == runs && repairable > 0 && results > repairable;
+    counted = results == finishes && results + resets == runs && repairable > 0 && results > repairable;
     counted &= must_repair > 0 && exit_checks > 0 && exits > 0 && with_committed > 0;
-    counted &= verify_runs > 0 && suspects > 0;
+    counted &= verify_runs > 0 && suspects > 0 && resets > 0;
     if (counted) begin
       $display("TEST PASSED: bira_formal (seed %0d)", seed);
       $finish;
