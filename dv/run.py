@@ -82,8 +82,20 @@ def compile_bench(build, name, files, top, extra, threads, coverage=False):
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
+
+    # A configuration's pre-build step (configs/<name>.pre, run with the bench folder and the
+    # thread count) may write extra Verilator arguments to pre.args in the bench folder.
+    pre = ROOT / "dv" / "tb" / "configs" / f"{name.removeprefix('top_')}.pre"
+    pre_secs = 0.0
+    if pre.exists():
+        (mdir / "pre.args").unlink(missing_ok=True)
+        code, pre_secs = run(["bash", str(pre), str(mdir), str(threads)], mdir / "pre.log", BUILD_TIMEOUT, env=env)
+        if code != 0:
+            return name, False, pre_secs
+        if (mdir / "pre.args").exists():
+            cmd += ["-f", str(mdir / "pre.args")]
     code, secs = run(cmd, mdir / "compile.log", BUILD_TIMEOUT, env=env)
-    return name, code == 0 and (mdir / "sim").exists(), secs
+    return name, code == 0 and (mdir / "sim").exists(), secs + pre_secs
 
 
 def run_test(build, bench, test, timeout=TEST_TIMEOUT, coverage=False):
