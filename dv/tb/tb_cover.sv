@@ -836,6 +836,8 @@ bind tj_top tb_cover_hub #(
     .link_up_data(link_up_data)
 );
 
+// The full-size bench links the cluster as a prebuilt library, so nothing binds inside it there.
+`ifndef TB_CLUSTER_LIB
 bind tj_cluster tb_cover_cluster #(
     .N_MEMS(N_MEMS)
 ) cover_cluster (
@@ -849,6 +851,7 @@ bind tj_cluster tb_cover_cluster #(
     .chain_en_o(chain_en_o),
     .repair_done_o(repair_done_o)
 );
+`endif
 
 bind tj_collar tb_cover_collar cover_collar (
     .clk(clk),
@@ -863,6 +866,7 @@ bind tj_collar tb_cover_collar cover_collar (
     .mem_rc_en_o(mem_rc_en_o)
 );
 
+`ifndef TB_CLUSTER_LIB
 bind tj_bira_if tb_cover_lane cover_lane (
     .clk(tb_top.clk),
     .load(load),
@@ -873,3 +877,4 @@ bind tj_bira_if tb_cover_lane cover_lane (
     .repairable(repairable),
     .repair(repair)
 );
+`endif
