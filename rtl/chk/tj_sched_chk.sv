@@ -6,24 +6,33 @@ module tj_sched_chk
     parameter int N_MEMS = 4,
     parameter int GROUP_W = WEIGHT_W + 2
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [   POWER_W-1:0]              active,
-    input logic [   POWER_W-1:0]              budget,
-    input logic [   POWER_W-1:0]              release_power,
-    input logic [   POWER_W-1:0]              launch_power,
-    input logic                               busy,
-    input logic                               done,
-    input logic                               diag,
-    input logic [N_CLUSTERS-1:0]              running,
-    input logic [N_CLUSTERS-1:0]              idle,
-    input logic [N_CLUSTERS-1:0]              cluster_done,
-    input logic [N_CLUSTERS-1:0]              launch,
-    input logic [N_CLUSTERS-1:0]              mark,
-    input logic [N_CLUSTERS-1:0][GROUP_W-1:0] group_weight,
-    input logic [N_CLUSTERS-1:0][ N_MEMS-1:0] pending,
-    input logic [    N_MEMS-1:0]              taken,
-    input logic [     LANES-1:0]              lane_valid
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic        [   POWER_W-1:0]                active,
+    input logic        [   POWER_W-1:0]                budget,
+    input logic        [   POWER_W-1:0]                release_power,
+    input logic        [   POWER_W-1:0]                launch_power,
+    input logic                                        busy,
+    input logic                                        done,
+    input logic                                        diag,
+    input logic        [N_CLUSTERS-1:0]                running,
+    input logic        [N_CLUSTERS-1:0]                idle,
+    input logic        [N_CLUSTERS-1:0]                cluster_done,
+    input logic        [N_CLUSTERS-1:0]                launch,
+    input logic        [N_CLUSTERS-1:0]                mark,
+    input logic        [N_CLUSTERS-1:0][  GROUP_W-1:0] group_weight,
+    input logic        [N_CLUSTERS-1:0][   N_MEMS-1:0] pending,
+    input logic        [    N_MEMS-1:0]                taken,
+    input logic        [     LANES-1:0]                lane_valid,
+    // run command, locked registers and the launched group
+    input logic                                        start,
+    input logic        [N_CLUSTERS-1:0][   N_MEMS-1:0] enable,
+    input logic        [   POWER_W-1:0]                budget_reg,
+    input type_entry_t [     TYPES-1:0]                type_table,
+    input logic                                        boot_busy,
+    input logic                                        fuse_busy,
+    input logic        [     LANES-1:0][MEM_IDX_W-1:0] lane_mem,
+    input logic        [  WEIGHT_W-1:0]                entry_weight
 );
 
   logic [POWER_W+5:0] held_power;
@@ -83,6 +92,101 @@ module tj_sched_chk
   a_diag_one_lane :
   assert property (@(posedge clk) disable iff (!rst_n) launch != '0 && diag |-> lane_valid == LANES'(1));
 
+  // GROUPS HELD BY THE LINK PORTS
+  // A port holds a launched group until its completion, and a completed
+  // group's weight is released one cycle after the completion.
+  logic [N_CLUSTERS-1:0] outstanding_q;
+  logic [N_CLUSTERS-1:0] releasing_q;
+  logic [N_CLUSTERS-1:0][GROUP_W-1:0] held_weight_q;
+  logic [N_CLUSTERS-1:0][GROUP_W-1:0] released_weight_q;
+  logic [N_CLUSTERS-1:0][N_MEMS-1:0] enabled_q;
+  logic [N_CLUSTERS-1:0][N_MEMS-1:0] launched_q;
+  logic [GROUP_W-1:0] launch_weight;
+  logic [MAX_MEMS-1:0] members_wide;
+  logic [N_MEMS-1:0] members;
+  logic members_distinct;
+  logic [POWER_W+5:0] port_power;
+
+  always_comb begin
+    launch_weight = '0;
+    members_wide = '0;
+    members_distinct = 1'b1;
+    for (int k = 0; k < LANES; k++) begin
+      if (lane_valid[k]) begin
+        launch_weight = launch_weight + GROUP_W'(entry_weight);
+        if (32'(lane_mem[k]) >= N_MEMS || members_wide[lane_mem[k]]) begin
+          members_distinct = 1'b0;
+        end
+        members_wide[lane_mem[k]] = 1'b1;
+      end
+    end
+    members = members_wide[N_MEMS-1:0];
+  end
+
+  always_comb begin
+    port_power = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (outstanding_q[c]) begin
+        port_power = port_power + (POWER_W + 6)'(held_weight_q[c]);
+      end
+      if (releasing_q[c]) begin
+        port_power = port_power + (POWER_W + 6)'(released_weight_q[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      releasing_q <= '0;
+      held_weight_q <= '0;
+      released_weight_q <= '0;
+      enabled_q <= '0;
+      launched_q <= '0;
+    end else begin
+      releasing_q <= '0;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (cluster_done[c] && outstanding_q[c]) begin
+          outstanding_q[c] <= 1'b0;
+          releasing_q[c] <= 1'b1;
+          released_weight_q[c] <= held_weight_q[c];
+        end
+        if (launch[c]) begin
+          outstanding_q[c] <= 1'b1;
+          held_weight_q[c] <= launch_weight;
+          launched_q[c] <= launched_q[c] | members;
+        end
+      end
+      if (start && !busy) begin
+        enabled_q  <= enable;
+        launched_q <= '0;
+      end
+    end
+  end
+
+  // BUDGET AGAINST THE PORTS' VIEW
+  a_power_budget_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) active <= budget_reg);
+  a_power_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) (POWER_W + 6)'(active) == port_power);
+  a_budget_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) busy || boot_busy || fuse_busy |=> $stable(budget_reg));
+  a_table_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) busy || boot_busy || fuse_busy |=> $stable(type_table));
+  a_run_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> outstanding_q == '0);
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_port
+    a_done_held :
+    assert property (@(posedge clk) disable iff (!rst_n) cluster_done[c] |-> outstanding_q[c]);
+    a_launch_answered_first :
+    assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> !outstanding_q[c]);
+    a_launch_group :
+    assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> lane_valid != '0 && members_distinct);
+    a_launch_enabled_once :
+    assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> (members & ~(enabled_q[c] & ~launched_q[c])) == '0);
+  end
+
 endmodule
 
 bind tj_sched tj_sched_chk #(
@@ -107,5 +211,13 @@ bind tj_sched tj_sched_chk #(
     .group_weight (group_weight_q),
     .pending      (pending_q),
     .taken        (taken),
-    .lane_valid   (lane_valid_q)
+    .lane_valid   (lane_valid_q),
+    .start        (ctl.start),
+    .enable       (ctl.enable),
+    .budget_reg   (ctl.budget),
+    .type_table   (ctl.type_table),
+    .boot_busy    (boot_busy_i),
+    .fuse_busy    (fuse_busy_i),
+    .lane_mem     (lane_mem_q),
+    .entry_weight (group_entry.weight)
 );
