@@ -200,3 +200,272 @@ Not proved
   exhaustive solver.
 - A load in the three cycles after finish, where the specification does not
   say which map the result belongs to.
+
+
+Scheduler power
+---------------
+
+Instance
+~~~~~~~~
+
+The harness (``fv_sched``) holds tj_regs and tj_sched as tj_top connects
+them, with two clusters of three memories (types 0, 0, 1 and 1, 1, 0). APB,
+the TAP requester, the network ENABLE writes, the chain engines, the link
+status, the error sources and the boot and fuse busy flags are free inputs.
+Budget, weights, program and ENABLE are therefore written at any cycle,
+including during a run, and a run can start with any budget.
+
+In place of each hub link port a small model holds a launched group from the
+cycle after its launch until its completion, and keeps the weight of a
+completed group for one more cycle while the scheduler releases it. The
+weight of a group is taken at the launch port (type entry weight times the
+valid lanes), not from the scheduler.
+
+Assumptions
+~~~~~~~~~~~
+
+- Reset is asserted in the first cycle and may come again at any cycle.
+- A link port completes only a group it holds, never in its launch cycle.
+- The time estimates and the results of the launch policy's comparators are
+  cut free (yosys ``cutpoint``). The budget is therefore proved for every
+  group size and cluster order the policy can choose, including the ties the
+  specification leaves open.
+- No START is given while the time estimate of a run aborted during its
+  preparation is still running (see the note below).
+
+Properties
+~~~~~~~~~~
+
+=========================== ================================================
+Property                    Rule
+=========================== ================================================
+a_power_budget              POWER never exceeds BUDGET
+a_power_held                POWER equals the weights held by the ports plus
+                            the weight of a group completed in the previous
+                            cycle
+a_launch_fits               at a launch, POWER plus the group's weight is
+                            within BUDGET
+a_budget_locked             BUDGET does not change while a run, boot or fuse
+                            operation is busy
+a_table_locked              the type table does not change while a run, boot
+                            or fuse operation is busy
+a_launch_single             no launch to a cluster whose group is not
+                            completed
+a_launch_members            a group has at least one lane and distinct
+                            present memories, all of the group's type
+a_launch_enabled            every member was enabled at START
+a_launch_once               no memory is launched twice in a run
+a_idle_empty                outside a run no group is held or launched
+a_done_answered             a run ends only after every launched group has
+                            completed
+=========================== ================================================
+
+A lowered budget or a rewritten weight during a run is refused by the lock,
+so a_budget_locked, a_table_locked and a_power_budget together cover both
+cases. The h\_ assertions are induction helpers. They name scheduler
+internals and its state codes, so they must follow a restructuring of
+tj_sched.
+
+The concurrent forms are in tj_sched_chk (a_power_budget_reg, a_power_ports,
+a_budget_locked, a_table_locked, a_run_answered, a_done_held,
+a_launch_answered_first, a_launch_group, a_launch_enabled_once, next to the
+existing a_power_budget and a_launch_fits), so every top-level test runs
+them. There a_done_held checks the port behavior that the proof assumes.
+
+Results
+~~~~~~~
+
+========== ======= ============== ====== ========== ===========
+Job        Mode    Engine         Depth  Reach      Time
+========== ======= ============== ====== ========== ===========
+sched      prove   smtbmc yices   16     unbounded  about 4 min
+========== ======= ============== ====== ========== ===========
+
+Not proved
+~~~~~~~~~~
+
+- That every pending memory is launched or skipped and that a run ends
+  (liveness).
+- Power at the memories behind the real link port and its stages.
+- The launch policy's choices and the time estimates.
+
+The time estimate of a run keeps running when the run is aborted during its
+preparation. A START that comes in the cycle that estimate finishes takes its
+done pulse as its own, and the new run starts with the previous estimate
+while the new one is computed. Only the launch policy reads the estimate.
+
+
+Repair chain length
+-------------------
+
+Instance
+~~~~~~~~
+
+The harness (``fv_chain``) connects tj_rchain to three tj_collar instances
+through the command bus register of tj_cluster, with 256-word collars of
+col_bits 4 (four row bits). Collar 0 has one spare row (5 bits), collar 1
+has no spares (the 1-bit pad segment) and collar 2 has one spare column
+(9 bits). The harness computes the chain length, 15 bits, with its own
+function from the segment layout of the specification, and keeps a reference
+shift register of that length that forgets its contents on a capture.
+
+Assumptions
+~~~~~~~~~~~
+
+- Reset is asserted in the first cycle and may come again at any cycle.
+- A chain command reaches the controller only while it is idle.
+- A close (link restart) is followed by three cycles without a command or a
+  shift, because the cluster takes nothing until the hub has seen its
+  UP_READY.
+- The group sequencer issues no capture, update or commit. Its MG_WRITE,
+  MG_READ and MG_CLEAR_NEW commands are free, so captured contents are
+  arbitrary.
+
+Commands, lengths, refusals, shift data and repair_done are otherwise free.
+
+Properties
+~~~~~~~~~~
+
+========================= ===================================================
+Property                  Rule
+========================= ===================================================
+a_chain_length            every bit leaves the chain exactly 15 shifts after
+                          it entered, never earlier or later
+a_no_shift_after_capture  no shift reaches the collars in the cycle after a
+                          capture or update on the command bus
+a_update_checked          MG_UPDATE is sent only after exactly L + 16 shifts
+                          since the open whose last 16 bits out were the
+                          marker
+a_update_marker           marker_ok of an UPDATE answer is that rule
+a_update_refused          an UPDATE is refused exactly when no chain is open
+                          or a group runs
+a_length_mismatch         after an open whose stream is the marker and then
+                          zeros (the read-out stream), marker_ok is set only
+                          if L equals the collars' length (for L of at least
+                          one bit per memory)
+a_out_follows             each bit that left the chain goes upstream in the
+                          next cycle
+========================= ===================================================
+
+Covers show an UPDATE that finds the marker at the right length and UPDATEs
+refused for a shorter and a longer L.
+
+Results
+~~~~~~~
+
+============ ======= ============= ====== ============ =========
+Job          Mode    Engine        Depth  Reach        Time
+============ ======= ============= ====== ============ =========
+chain        prove   smtbmc yices  24     unbounded    20 s
+chain_cover  cover   smtbmc yices  48     39 steps     80 s
+============ ======= ============= ====== ============ =========
+
+Not proved
+~~~~~~~~~~
+
+The marker check does not catch every length mismatch. The marker's last bit
+equals its first, so a chain exactly 15 bits longer than L passes when its
+old contents at the checked place hold the first 15 marker bits, and a chain
+16 or more bits longer passes when they hold the whole marker. With data
+behind the marker, as in an APB load or at boot, a chain shorter than L
+passes in the same way when the data hold the marker at the checked place.
+None of these cases can arise at this size.
+
+Link pipe
+---------
+
+The harness (``fv_pipe``) compares tj_link_pipe with a delay line of its own
+that drops every beat present during a reset, and counts beats in and out
+for each valid bit. Inputs and reset are free after the first cycle.
+
+==================== ========================================================
+Property             Rule
+==================== ========================================================
+a_valid_delay        valid_o equals valid_i of STAGES cycles earlier, zero
+                     if a reset came since
+a_data_delay         with a valid bit set, data_o is data_i of STAGES cycles
+                     earlier
+a_beats_kept         beats in minus beats out equals the beats inside, so
+                     none is lost or duplicated
+==================== ========================================================
+
+The jobs pipe_s0, pipe_s1 and pipe_s4 prove this unboundedly (k-induction,
+depth 8, smtbmc yices) in about 1 s each.
+
+
+Chain port ownership
+--------------------
+
+The harness (``fv_chainmux``) places tj_hub_chain_mux between three free
+owners (loader, fuse controller, APB chain engine) and a link port model
+with one command waiting at a time and a free answer.
+
+Assumptions: an owner requests only while its command slot is free, the
+link answers only a waiting command, and ownership moves only while no
+command waits.
+
+==================== ========================================================
+Property             Rule
+==================== ========================================================
+a_owner_request      the link carries the commands and shifts of the owner
+                     and of no other port
+a_only_owner         a port that does not own the chain sees a busy slot,
+                     no answer and no chain bits
+a_one_answer         an answer or chain bit reaches at most one port
+a_answer_kept        every answer and chain bit reaches the owner
+a_issuer_answered    an answer goes to the port that issued the command
+a_single_issuer      at most one command is outstanding over all ports
+==================== ========================================================
+
+The job chainmux proves this unboundedly (depth 4, smtbmc yices) in about
+1 s.
+
+
+Handshake
+---------
+
+The harness (``fv_handshake``) runs tj_handshake with 4-bit data, hold
+counts of 10 and two clocks on a global step (``multiclock on``). Each clock
+toggles at least every second step, so the periods are 2 to 4 steps and the
+hold counts cover three cycles of the other clock and three of its own. The
+source notes each word it hands over and how many words the destination had
+taken by then, so every delivery is matched to one word.
+
+==================== ========================================================
+Property             Rule
+==================== ========================================================
+a_taken_once         a word is delivered at most once
+a_deliver_accepted   a delivery belongs to the latest word handed over
+a_deliver_data       the delivered data is that word
+a_done_delivered     src_done follows the delivery of that word
+a_ready_in_reset     the source is not ready while it is in reset
+==================== ========================================================
+
+===================== ====== ============ ====== ====================== ====== ======
+Job                   Mode   Engine       Depth  Resets after the start Status Time
+===================== ====== ============ ====== ====================== ====== ======
+handshake_run         bmc    abc bmc3     80     none                   PASS   35 s
+handshake_cover       cover  smtbmc yices 60     none                   PASS   12 s
+handshake_reset_sync  bmc    abc bmc3     80     either side            FAIL   5 s
+handshake_reset_async bmc    abc bmc3     80     either side, source    FAIL   50 s
+                                                 reset asynchronous
+===================== ====== ============ ====== ====================== ====== ======
+
+The depth is in global steps. The first word completes at step 49, so the
+bounded runs cover the reset recovery, one whole transfer and the start of
+the next. The concurrent forms run in unit_formal, which also runs the
+existing tj_handshake_chk.
+
+Two failures are open:
+
+- With a synchronous source reset, src_ready_o stays high in the cycle that
+  rst_n is low, because the state only resets at the clock edge, and a word
+  offered then is taken into the data register (a_ready_in_reset, step 35).
+- With an asynchronous source reset, a destination reset pulse during an
+  accept lets the destination capture that request after its recovery while
+  the source, seeing the reset flag late, drops the request and hands over a
+  new word. The old word is then delivered after the new one was handed over
+  (a_deliver_data, step 61).
+
+Not proved: transfers past the depth above, and progress (a word is taken
+within a bound).
