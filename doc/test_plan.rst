@@ -83,6 +83,24 @@ Top-level tests
    * - test_time
      - mix_a, mix_b, mix_c
      - Run time within 115% of the model's lower bound on the three fixed mixes.
+   * - cover_repair_pairs
+     - small
+     - Every pair of new spare row and column counts in a found repair, forced by whole-row and
+       whole-bit-line faults on the four-row, two-column memories, two pairs per run.
+   * - cover_retries
+     - small
+     - Three to six retry rounds, from spares that fail only where the analyzer maps them, so
+       each verify blames the one spare in use. The last case ends UNREPAIRABLE with every spare
+       bad.
+   * - cover_abort_columns
+     - small
+     - ABORT during the spare column pass (RMODE_COL_MAP), checked like abort_phases, then a
+       clean run.
+   * - cover_refusals
+     - small, small_full
+     - START refused while an APB chain is open, writes to left-out units (ERR_NOT_BUILT),
+       refused log writes with no code, a fuse pass with no new spare (done, no error, no pulse),
+       and PROGRAM refused while one link is down, then a checked run.
 
 Link, fuse, boot, TAP and log tests
 -----------------------------------
@@ -140,7 +158,172 @@ The full-size boot test (``fullsize_full.boot.list``) is outside CI, see the kno
 Cover points
 ------------
 
-Coverage is not collected yet. The points we will collect are: every verdict, every retry count, every
-spare count pair, every rmode at the memory port, every management command, committed and
-replacement spares in a winning repair, early exit, abort in each phase, every PSLVERR case, every
-chain command and a chain error, and a launch refused for power.
+The cover points are ``cover property`` statements in ``dv/tb/tb_cover.sv``, bound to the ports
+of tj_top, tj_cluster and tj_collar and to the analyzer lane interface (tj_bira_if). They look
+only at what the specification fixes there: APB transfers, link beats and their payloads, the
+command bus, the fuse pins and the TAP pins. Where a case shows at the ports only over time, the
+bound module keeps a shadow of it:
+
+- run, boot and fuse busy, from accepted writes and from STATUS and FUSE_STATUS reads (boot is
+  busy until repair_done rises in a build with fuses)
+- an APB chain left open, the budget and the pulse width, from accepted writes
+- each link's start handshake, as LINK_READY shows it
+- the power each running group reserves, from its DN_LAUNCH until its UP_DONE
+- the TAP state, followed on tck and tms
+- at each cluster, its copy of the program, so an array section that ends short of its length
+  can be told apart
+
+``make coverage`` builds every bench with ``--coverage-line --coverage-user``, so each point is a
+record of the coverage database under its label. ``dv/tests/cases/cover_points.list`` names the
+points that must each be hit at least once over the CI lists of both builds. A point that is not
+hit fails the check. Points in ``tb_cover.sv`` that are not in the list are kept for
+information. Two of them are not reached at the top level by design: ``cov_diag_collide`` needs
+words of two clusters in one cycle, and ``cov_mg_write_disable`` needs an MG_WRITE with mg_en = 0,
+which the cluster never issues because it clears spares with MG_CLEAR_NEW.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Points
+     - Event
+   * - ``cov_verdict_*``
+     - UP_RESULT with each of the eight verdicts
+   * - ``cov_retries_0`` to ``_6``
+     - UP_RESULT with each retry count up to Rs + Cs
+   * - ``cov_repair_r<R>_c<C>``
+     - REPAIRED or REPAIRABLE result with R new spare rows and C new spare columns (14 pairs)
+   * - ``cov_type_r<R>_c<C>``
+     - DN_LAUNCH of a type with R spare rows and C spare columns, for the pairs of the CI
+       configurations
+   * - ``cov_rmode_*``
+     - Test operation on cmd_o with a lane in the group, for each repair-port mode, and
+       RMODE_OFF outside a group
+   * - ``cov_mg_*``
+     - Each management command on cmd_o
+   * - ``cov_win_with_committed``, ``cov_win_replacement_row``, ``cov_win_replacement_col``
+     - Analyzer result after a load with committed spares, with a new row at a committed row's
+       address, and with spare column 1 at committed column 0's bit
+   * - ``cov_early_exit``
+     - Array section shorter than its program with no abort, no DN_SYNC and DIAG clear
+   * - ``cov_abort_spare_rows``, ``_spare_cols``, ``_array``, ``_verify``
+     - DN_ABORT reaching a cluster while it runs each phase
+   * - ``cov_pslverr_*``
+     - Each row of the PSLVERR table, told apart by address, write data, wait states and the
+       shadows, and the refusals of the fuse and log windows
+   * - ``cov_chain_*``
+     - Each link chain command, a refused UP_CHAIN and an UPDATE without its marker
+   * - ``cov_launch_waited_power``, ``cov_power_full``
+     - A DN_LAUNCH whose group did not fit in the free budget at some cycle since its cluster went
+       idle, and reserved power equal to the budget
+   * - ``cov_error_*``
+     - ERROR read back with each code
+   * - ``cov_fuse_*``
+     - FUSE_STATUS after a programmed, empty, refused and failed pass, FUSE_ERR_ADDR valid, and
+       trst_n or Test-Logic-Reset during a program pulse
+   * - ``cov_boot_*``
+     - Each BOOT_STATUS flag, BOOT_CHAIN_ERR set, and a hub reset during boot
+   * - ``cov_tap_*``
+     - Update-IR with each instruction code and another code, Test-Logic-Reset through tms, and
+       trst_n
+   * - ``cov_diag_*``
+     - Overflow counted, a full log, a clear, and UP_DIAG words of each phase
+   * - ``cov_dn_*``, ``cov_up_*``, ``cov_fault_*``, ``cov_link_*``
+     - Every link message, every fault reason of UP_FAULT, UP_HELLO on a ready link with and
+       without a group in flight, and DN_SYNC with a new epoch
+   * - ``cov_hub_reset_in_run``, ``cov_cluster_reset_in_group``, ``cov_sync_in_group``,
+       ``cov_apb_first_cycle``
+     - Resets under traffic and an access in the first cycle after a reset
+
+Line and branch coverage
+------------------------
+
+``make coverage`` builds every bench of the CI lists with line, branch and user coverage, runs
+the lists, merges the tests' databases with verilator_coverage and summarizes ``rtl/`` with
+lcov, checkers left out. The target is 90% of the lines and of the branches of ``rtl/``, and we
+also hold every file to it.
+
+Lines that no test can reach are switched off with ``coverage_off`` in ``dv/tb/coverage.vlt``,
+which the coverage build passes to Verilator after the RTL. The line numbers follow the RTL, so
+an RTL edit above an exclusion must move it. Every exclusion is listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - File
+     - Lines
+     - Reason
+   * - tj_bira.sv
+     - 313-334
+     - string_count and string_table size parameters and run during elaboration only
+   * - tj_bira_sub.sv
+     - 196-201
+     - decisions_of sizes a parameter and runs during elaboration only
+   * - tj_cluster_rx.sv
+     - 26-28
+     - Return statements in the case arms of beats_of. Verilator 5.052 never counts a return in
+       a branch of a function, although the function's first line counts every call.
+   * - tj_regs_prog.sv
+     - 131
+     - Return statement in a branch of elem_valid, as above
+   * - tj_boot_check.sv, tj_diag.sv, tj_fuse_seq.sv, tj_group_seq.sv, tj_hub_chain.sv,
+       tj_hub_link.sv, tj_rchain.sv, tj_regs.sv, tj_sched_time.sv, tj_tap.sv, tj_tap_net.sv,
+       tj_tap_regacc.sv
+     - 230, 250, 281, 640, 282, 176, 201, 533, 106, 90, 300, 257
+     - Default arm of a state machine's case statement. Every state register is reset and is
+       only ever assigned named states, so the arm needs an encoding the state type does not use.
+   * - tj_fuse_write.sv
+     - 349-350
+     - Empty default arm of the programming state machine, as above
+
+We measured both builds with the CI lists of ``small.list`` and ``small_full.list`` as they stood
+before the cover_unexpected test and the no-chain cases of cover_refusals, the five unit benches
+that hold RTL (bira, boot, diag, fuse_ctrl, tap) and the min-build mixes, with the exclusions
+above. The mixes of the default build were not run, because they add no RTL that
+``small_full`` leaves out. lcov gives 99.1% of the lines (4,449 of 4,488) and 97.4% of the
+branches of ``rtl/``. Every file is above 90%. The files below 100% are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - File
+     - Lines
+     - Branches
+     - What is left
+   * - tj_cluster.sv
+     - 42 of 44
+     - 12 of 13
+     - A lane naming a memory index the cluster does not have
+   * - tj_cluster_link.sv
+     - 166 of 170
+     - 69 of 73
+     - A DN_LAUNCH the cluster cannot take, FAULT_UNEXPECTED (reached by cover_unexpected)
+   * - tj_fuse_chain.sv
+     - 311 of 318
+     - 356 of 380
+     - A stray chain bit and the 1,024-cycle timeout in a read-out
+   * - tj_fuse_seq.sv, tj_fuse_write.sv
+     - 134 of 137, 175 of 177
+     - 158 of 163, 208 of 214
+     - A link lost at the end of a pass, a record beyond the count after the last record
+   * - tj_hub_chain.sv
+     - 143 of 148
+     - 165 of 172
+     - CHAIN_DATA and UPDATE with no chain open (reached by cover_refusals), a refused chain
+       command
+   * - tj_hub_link.sv, tj_hub_link_rx.sv
+     - 229 of 236, 55 of 56
+     - 71 of 76, 17 of 18
+     - Two DN_MARK queued, a chain request lost with its link, a release held for a link,
+       an upstream message cut off by a new first beat
+   * - tj_rchain.sv, tj_tap_net.sv
+     - 97 of 99, 81 of 84
+     - 23 of 25, 99 of 103
+     - Undefined link chain command codes, a network request dropped by a reset
+   * - other files below 100%
+     - at least 99.7%
+     - at least 94.4%
+     - Single lines and branches
+

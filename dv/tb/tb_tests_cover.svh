@@ -160,6 +160,17 @@ class test_cover_refusals extends tb_link_test;
     env.check(word[1], "a refused START closed the chain");
     env.chain_command(0, 5);
 
+    // chain data and UPDATE with no chain open
+    env.apb.write(REG_CHAIN_DATA, 32'hA5A5_0F0F);
+    env.check_waits("CHAIN_DATA write with no chain open", 5);
+    env.apb.read(REG_CHAIN_DATA, word);
+    env.check(word == 0, $sformatf("CHAIN_DATA 0x%08h after a write with no chain open", word));
+    env.apb.write(REG_CHAIN_CTRL, 32'h4);
+    env.check_waits("UPDATE with no chain open", 5);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(word[2] && !word[1], $sformatf("CHAIN_CTRL 0x%08h after UPDATE with no chain open", word));
+    expect_error(ERR_CHAIN, "UPDATE with no chain open");
+
     if (!HAS_OPTIONS) begin
       env.apb.write(tb_fuse_test::REG_FUSE_PULSE, 32'd50, 1);
       expect_error(ERR_NOT_BUILT, "a fuse register write without fuses");
@@ -210,6 +221,46 @@ class test_cover_refusals extends tb_link_test;
   endtask
 endclass
 
+// PROGRAM WRITE DURING A GROUP
+// A DN_ELEM put on the link while the last cluster runs a group must be ignored with
+// FAULT_UNEXPECTED. The element differs from the program, so a copy that took it would no
+// longer match the model.
+class test_cover_unexpected extends tb_link_test;
+  virtual task body();
+    int cluster = N_CLUSTERS - 1;
+    link_beat_t beats[$];
+    dn_elem_t elem;
+    bit [LINK_PAYLOAD_W-1:0] payload;
+    bit done;
+    int waited = 0;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    standard_setup();
+    env.enable_only(list);
+    foreach (srams[num]) srams[num].scramble_contents();
+    build_model();
+    model.predict_all(phase_sel(CTRL_ALL));
+    env.start(CTRL_ALL);
+    while (cmd_now[cluster].lane_valid == '0 && waited++ < 200_000) @(env.sys.cb);
+    env.check(cmd_now[cluster].lane_valid != '0, $sformatf("no group ran on cluster %0d", cluster));
+
+    elem.index = 5'd4;
+    elem.elem = tb_program::march(1, 1, 2, '{OP_W1, OP_R1});
+    payload = '0;
+    payload[$bits(dn_elem_t)-1:0] = elem;
+    beats.push_back(beat(1, int'(DN_ELEM), LINK_DATA_W'(payload[LINK_HEAD_W-1:0])));
+    beats.push_back(beat(0, 0, payload[LINK_HEAD_W+:LINK_BODY_W]));
+    env.inject_beats(0, cluster, beats);
+
+    env.wait_done(400_000, done);
+    if (!done) return;
+    expect_error(ERR_LINK, "a DN_ELEM during a group");
+    expect_faults(32'(1) << cluster, "a DN_ELEM during a group");
+    check_results(CTRL_ALL);
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic tb_test create_cover_test(string name);
   case (name)
@@ -227,6 +278,10 @@ function automatic tb_test create_cover_test(string name);
     end
     "cover_refusals": begin
       test_cover_refusals t = new();
+      return t;
+    end
+    "cover_unexpected": begin
+      test_cover_unexpected t = new();
       return t;
     end
     default: return null;
