@@ -167,9 +167,9 @@ Results
 ========= ======= ================ ====== =================================== ======
 Task      Mode    Engine           Depth  Reach                               Time
 ========= ======= ================ ====== =================================== ======
-induct    prove   smtbmc bitwuzla  5      unbounded (k-induction, k = 5)      46 s
+induct    prove   smtbmc bitwuzla  5      unbounded (k-induction, k = 5)      54 s
 result    bmc     abc bmc3         9      results of maps of up to 3 words    45 s
-exit      bmc     abc bmc3         7      all_failed after up to 3 words      41 s
+exit      bmc     abc bmc3         7      all_failed after up to 3 words      39 s
 ========= ======= ================ ====== =================================== ======
 
 Times are wall clock on one core of a loaded machine, elaboration included.
