@@ -133,7 +133,7 @@ class test_random_chips extends tb_fuse_test;
       run_and_check(phases);
       foreach (list[k]) verdicts[model.outcome[list[k]/MAX_MEMS][list[k]%MAX_MEMS].verdict]++;
       if (has_fuse && phases[9] && phases[10]) begin
-        fuse_and_reboot(list, $sformatf("chip seed %0d", chip_seed));
+        fuse_and_reboot(list, $sformatf("chip seed %0d", chip_seed), phases[11]);
         programmed++;
       end
       $display("[%0d] chip seed %0d phases %03h: %s", cycle, chip_seed, phases[11:8],

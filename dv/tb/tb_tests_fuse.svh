@@ -325,8 +325,10 @@ class tb_fuse_test extends tb_test;
   endfunction
 
   // Program the model's new spares, check the image, reboot and compare every repair
-  // register with the union of the valid passes, then re-test the repaired memories.
-  task fuse_and_reboot(int list[$], string when);
+  // register with the union of the valid passes, then re-test the repaired memories. Zero
+  // fails are demanded only after a run with a verify pass, because without one a spare that
+  // fails only in use stays in the repair. The re-test's verdicts always follow the model.
+  task fuse_and_reboot(int list[$], string when, bit verified = 1);
     tj_fuse_record_t records[$];
     tj_fuse_record_t decoded[$];
     repair_state_t merged[int];
@@ -368,6 +370,7 @@ class tb_fuse_test extends tb_test;
     if (repaired.size() == 0) return;
     env.enable_only(repaired);
     run_and_check(CTRL_VERIFY);
+    if (!verified) return;
     foreach (repaired[k]) begin
       env.read_result(repaired[k], result);
       env.check(result.verdict == VERDICT_PASS, $sformatf("%s: memory %s repaired from the fuses, verify gives %s",
