@@ -326,7 +326,16 @@ def main():
     for job in compile_jobs:
         job.result()
     for job in check_jobs:
-        results.append(job.result())
+        target, ok, secs, log = job.result()
+        tasks = []
+        if target == "formal":
+            text = log.read_text(errors="replace") if log.exists() else ""
+            tasks = re.findall(r"^formal (\S+): (.+) in (\d+) s$", text, re.M)
+        # one result per proof task, from the lines make formal prints; the target's own result
+        # stands only if it printed none or failed with every task passing
+        results += [(f"formal/{name}", status == "PASS", float(took), log) for name, status, took in tasks]
+        if not tasks or (not ok and all(status == "PASS" for _, status, _ in tasks)):
+            results.append((target, ok, secs, log))
     for name, _, _, _, tests in selected:
         for test in tests:
             results.append(test_jobs[(name, test[0])].result())
