@@ -43,8 +43,9 @@ module tj_boot_slots
     $error("tj_boot_slots: N_MEMS %0d out of range", N_MEMS);
   end
 
-  function automatic logic [TYPE_W-1:0] type_of(int cluster, int mem);
-    return TYPE_MAP[(cluster*MAX_MEMS+mem)*TYPE_W+:TYPE_W];
+  function automatic logic [TYPE_W-1:0] type_of(int cluster, logic [MEM_IDX_W-1:0] mem);
+    logic [MAX_MEMS-1:0][TYPE_W-1:0] row = TYPE_MAP[cluster*MAX_MEMS*TYPE_W+:MAX_MEMS*TYPE_W];
+    return row[mem];
   endfunction
 
   function automatic logic [SEG_POS_W-1:0] less_one(logic [SEG_POS_W-1:0] value);
@@ -95,7 +96,7 @@ module tj_boot_slots
       len_step_q <= len_step_q + 1'b1;
       if (len_step_q != '0) begin
         for (int c = 0; c < N_CLUSTERS; c++) begin
-          len_sum_q[c] <= len_sum_q[c] + CHAIN_LEN_W'(type_len_q[type_of(c, int'(len_step_q)-1)]);
+          len_sum_q[c] <= len_sum_q[c] + CHAIN_LEN_W'(type_len_q[type_of(c, MEM_IDX_W'(len_step_q - 1'b1))]);
         end
       end
       if (int'(len_step_q) == N_MEMS) begin
@@ -122,14 +123,14 @@ module tj_boot_slots
       fill_q <= '0;
       fill_mem_q <= MEM_IDX_W'(N_MEMS - 1);
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        fill_type_q[c] <= type_of(c, N_MEMS - 1);
+        fill_type_q[c] <= type_of(c, MEM_IDX_W'(N_MEMS - 1));
       end
     end else if (slot_begin) begin
       fill_q <= fill_q + 1'b1;
       if (fill_mem_q != '0) begin
         fill_mem_q <= fill_mem_q - 1'b1;
         for (int c = 0; c < N_CLUSTERS; c++) begin
-          fill_type_q[c] <= type_of(c, int'(fill_mem_q) - 1);
+          fill_type_q[c] <= type_of(c, fill_mem_q - 1'b1);
         end
       end
     end

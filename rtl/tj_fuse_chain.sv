@@ -63,14 +63,9 @@ module tj_fuse_chain
 
   // Type of the memory in slot s of cluster c, from the build's type map.
   function automatic logic [TYPE_W-1:0] type_at(int cluster, logic [SLOT_W-1:0] slot);
-    logic [TYPE_W-1:0] found;
-    found = '0;
-    for (int s = 0; s < N_MEMS; s++) begin
-      if (slot == SLOT_W'(s)) begin
-        found = TYPE_MAP[(cluster*MAX_MEMS+N_MEMS-1-s)*TYPE_W+:TYPE_W];
-      end
-    end
-    return found;
+    logic [MAX_MEMS-1:0][TYPE_W-1:0] row;
+    row = TYPE_MAP[cluster*MAX_MEMS*TYPE_W+:MAX_MEMS*TYPE_W];
+    return 32'(slot) < N_MEMS ? row[MEM_IDX_W'(N_MEMS-1)-slot] : '0;
   endfunction
 
   chain_state_e                                  state_q;

@@ -16,6 +16,7 @@ module tj_hub_chain
   localparam int WORD_W = APB_DATA_W;
   localparam int WORD_CNT_W = $clog2(WORD_W + 1);
   localparam int LAST_MEM = N_MEMS - 1;
+  localparam logic [MAX_MEMS-1:0][TYPE_W-1:0] MEM_TYPES = TYPE_MAP;
 
   if (N_MEMS < 1 || N_MEMS > MAX_MEMS) begin : g_bad_mems
     $error("tj_hub_chain: N_MEMS %0d out of range", N_MEMS);
@@ -36,7 +37,7 @@ module tj_hub_chain
   logic                   len_restart;
   logic [     TYPE_W-1:0] len_type;
 
-  assign len_type  = TYPE_MAP[int'(len_mem_q)*TYPE_W+:TYPE_W];
+  assign len_type  = MEM_TYPES[len_mem_q];
   assign len_total = (seg_first_q ? '0 : len_acc_q) + CHAIN_LEN_W'(seg_q);
   assign len_ready = seg_valid_q && seg_last_q;
 

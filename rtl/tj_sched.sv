@@ -53,17 +53,16 @@ module tj_sched
     ST_ABORT
   } state_e;
 
-  function automatic logic [TYPE_W-1:0] type_of(int cluster, int mem);
-    return TYPE_MAP[(cluster*MAX_MEMS+mem)*TYPE_W+:TYPE_W];
-  endfunction
+  localparam logic [MAX_CLUSTERS-1:0][MAX_MEMS-1:0][TYPE_W-1:0] TYPE_GRID = TYPE_MAP;
 
+  // Lowest set bit isolated and then encoded, with no priority chain
   function automatic logic [MEM_IDX_W-1:0] first_set(logic [N_MEMS-1:0] vec);
+    logic [N_MEMS-1:0] lowest;
     logic [MEM_IDX_W-1:0] index;
-    index = '0;
-    for (int m = N_MEMS - 1; m >= 0; m--) begin
-      if (vec[m]) begin
-        index = MEM_IDX_W'(m);
-      end
+    lowest = vec & (~vec + 1'b1);
+    index  = '0;
+    for (int m = 0; m < N_MEMS; m++) begin
+      index = index | (lowest[m] ? MEM_IDX_W'(m) : '0);
     end
     return index;
   endfunction
@@ -172,6 +171,12 @@ module tj_sched
   logic                                             do_skip;
   logic                                             run_end;
   logic        [N_CLUSTERS-1:0]                     abort_mark;
+  logic        [    N_MEMS-1:0]                     same_next;
+
+  // PREP LOOKUP
+  logic        [ MEM_IDX_W-1:0]                     prep_index;
+  logic        [N_CLUSTERS-1:0]                     prep_hit;
+  logic        [N_CLUSTERS-1:0][   TYPE_W-1:0]      prep_type;
 
   // GROUP TIME PER TYPE
   tj_sched_time #(
@@ -251,6 +256,35 @@ module tj_sched
       .first_o          (best_first),
       .type_o           (best_type)
   );
+
+  // MEMORY AT THE PREP INDEX
+  // index_q stays below N_MEMS in ST_PREP_SUM, so its low bits pick the memory.
+  assign prep_index = index_q[MEM_IDX_W-1:0];
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_prep
+    logic [MAX_MEMS-1:0] pending_wide;
+    assign pending_wide = MAX_MEMS'(pending_q[c]);
+    assign prep_hit[c]  = pending_wide[prep_index];
+    assign prep_type[c] = TYPE_GRID[c][prep_index];
+  end
+
+  // SAME-TYPE MEMORIES OF THE BEST CLUSTER
+  logic [  N_MEMS-1:0]             best_pending;
+  logic [MAX_MEMS-1:0][TYPE_W-1:0] best_types;
+
+  always_comb begin
+    best_pending = '0;
+    best_types   = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (best_cluster == CL_IDX_W'(c)) begin
+        best_pending = pending_q[c];
+        best_types   = TYPE_GRID[c];
+      end
+    end
+    for (int m = 0; m < N_MEMS; m++) begin
+      same_next[m] = best_pending[m] && best_types[m] == best_type;
+    end
+  end
 
   // FORM COMPARATORS
   logic [FORM_CMPS-1:0][CMP_W-1:0] form_a;
@@ -335,9 +369,7 @@ module tj_sched
     taken = '0;
     for (int k = 0; k < LANES; k++) begin
       for (int m = 0; m < N_MEMS; m++) begin
-        if (3'(k) < group_size_q && member_q[k] == MEM_IDX_W'(m)) begin
-          taken[m] = 1'b1;
-        end
+        taken[m] = taken[m] | (3'(k) < group_size_q && member_q[k] == MEM_IDX_W'(m));
       end
     end
   end
@@ -452,14 +484,7 @@ module tj_sched
 
         ST_FORM_SAME: begin
           state_q <= ST_FORM_COUNT;
-          same_q  <= '0;
-          for (int c = 0; c < N_CLUSTERS; c++) begin
-            if (best_cluster == CL_IDX_W'(c)) begin
-              for (int m = 0; m < N_MEMS; m++) begin
-                same_q[m] <= pending_q[c][m] && type_of(c, m) == best_type;
-              end
-            end
-          end
+          same_q  <= same_next;
         end
 
         ST_FORM_COUNT: begin
@@ -660,13 +685,11 @@ module tj_sched
       // Full-group time and work, one memory index per cycle
       if (state_q == ST_PREP_SUM) begin
         for (int c = 0; c < N_CLUSTERS; c++) begin
-          for (int m = 0; m < N_MEMS; m++) begin
-            if (index_q == 6'(m) && pending_q[c][m]) begin
-              work_q[c] <= work_q[c] + WC_W'(gwork_q[type_of(c, m)]);
-              quarter_q[c][type_of(c, m)] <= quarter_q[c][type_of(c, m)] + 1'b1;
-              if (quarter_q[c][type_of(c, m)] == '0) begin
-                full_time_q[c] <= full_time_q[c] + R_W'(gtime_q[type_of(c, m)]);
-              end
+          if (prep_hit[c]) begin
+            work_q[c] <= work_q[c] + WC_W'(gwork_q[prep_type[c]]);
+            quarter_q[c][prep_type[c]] <= quarter_q[c][prep_type[c]] + 1'b1;
+            if (quarter_q[c][prep_type[c]] == '0) begin
+              full_time_q[c] <= full_time_q[c] + R_W'(gtime_q[prep_type[c]]);
             end
           end
         end
@@ -694,11 +717,10 @@ module tj_sched
         end
       end
 
+      // An aborted cluster's lowest pending memory is marked and cleared
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        for (int m = 0; m < N_MEMS; m++) begin
-          if (abort_mark[c] && first_set(pending_q[c]) == MEM_IDX_W'(m)) begin
-            pending_q[c][m] <= 1'b0;
-          end
+        if (abort_mark[c]) begin
+          pending_q[c] <= pending_q[c] & (pending_q[c] - 1'b1);
         end
       end
     end

@@ -48,17 +48,15 @@ module tj_sched_scan
     logic [R_W-1:0]       full_time;
   } scan_tag_t;
 
-  function automatic logic [TYPE_W-1:0] type_of(int cluster, int mem);
-    return TYPE_MAP[(cluster*MAX_MEMS+mem)*TYPE_W+:TYPE_W];
-  endfunction
+  localparam logic [MAX_CLUSTERS-1:0][MAX_MEMS-1:0][TYPE_W-1:0] TYPE_GRID = TYPE_MAP;
 
   function automatic logic [MEM_IDX_W-1:0] first_set(logic [N_MEMS-1:0] vec);
+    logic [N_MEMS-1:0] lowest;
     logic [MEM_IDX_W-1:0] index;
-    index = '0;
-    for (int m = N_MEMS - 1; m >= 0; m--) begin
-      if (vec[m]) begin
-        index = MEM_IDX_W'(m);
-      end
+    lowest = vec & (~vec + 1'b1);
+    index  = '0;
+    for (int m = 0; m < N_MEMS; m++) begin
+      index = index | (lowest[m] ? MEM_IDX_W'(m) : '0);
     end
     return index;
   endfunction
@@ -168,12 +166,8 @@ module tj_sched_scan
       s3_tag_q.cluster <= s2_cluster_q;
       s3_tag_q.first <= s2_first_q;
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        for (int m = 0; m < N_MEMS; m++) begin
-          if (s2_cluster_q == CL_IDX_W'(c) && s2_first_q == MEM_IDX_W'(m)) begin
-            s3_tag_q.mem_type <= type_of(c, m);
-          end
-        end
         if (s2_cluster_q == CL_IDX_W'(c)) begin
+          s3_tag_q.mem_type  <= TYPE_GRID[c][s2_first_q];
           s3_tag_q.full_time <= full_time_i[c];
         end
       end
