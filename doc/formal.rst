@@ -275,11 +275,11 @@ them. There a_done_held checks the port behavior that the proof assumes.
 Results
 ~~~~~~~
 
-========== ======= ============== ====== ========== ===========
-Job        Mode    Engine         Depth  Reach      Time
-========== ======= ============== ====== ========== ===========
-sched      prove   smtbmc yices   16     unbounded  about 4 min
-========== ======= ============== ====== ========== ===========
+========== ======= ================ ====== ========== ===========
+Job        Mode    Engine           Depth  Reach      Time
+========== ======= ================ ====== ========== ===========
+sched      prove   smtbmc bitwuzla  16     unbounded  about 2 min
+========== ======= ================ ====== ========== ===========
 
 Not proved
 ~~~~~~~~~~
@@ -353,12 +353,12 @@ refused for a shorter and a longer L.
 Results
 ~~~~~~~
 
-============ ======= ============= ====== ============ =========
-Job          Mode    Engine        Depth  Reach        Time
-============ ======= ============= ====== ============ =========
-chain        prove   smtbmc yices  24     unbounded    20 s
-chain_cover  cover   smtbmc yices  48     39 steps     80 s
-============ ======= ============= ====== ============ =========
+============ ======= ================ ====== ============ =========
+Job          Mode    Engine           Depth  Reach        Time
+============ ======= ================ ====== ============ =========
+chain        prove   smtbmc yices     24     unbounded    20 s
+chain_cover  cover   smtbmc bitwuzla  40     39 steps     40 s
+============ ======= ================ ====== ============ =========
 
 Not proved
 ~~~~~~~~~~

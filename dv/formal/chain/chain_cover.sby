@@ -1,9 +1,9 @@
 [options]
 mode cover
-depth 48
+depth 40
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 # The collar with a spare row and no spare column selects past its segment in a loop that never runs,

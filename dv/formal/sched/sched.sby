@@ -3,7 +3,7 @@ mode prove
 depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top fv_sched -D FORMAL tj_pkg.sv tj_prog_if.sv tj_chain_if.sv tj_net_if.sv tj_launch_if.sv tj_sched_if.sv tj_regacc_if.sv tj_sched_cmp.sv tj_sched_time.sv tj_sched_scan.sv tj_sched.sv tj_regs_prog.sv tj_regs.sv fv_sched.sv
