@@ -23,7 +23,7 @@ CHK_F_full    := -f rtl/tj_chk.f -f rtl/tj_chk_full.f
 MACROS_full   := dv/model/fakeram7_256x32.sv --blackboxed-module fakeram7_256x32
 
 # collar geometries linted on their own: ADDR_BITS WIDTH LATENCY SPARE_ROWS SPARE_COLS
-COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1
+COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,16,2,0,1
 # cluster sizes (N_MEMS) and link pipe stage counts linted on their own
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4

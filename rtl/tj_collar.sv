@@ -302,23 +302,32 @@ module tj_collar
 
   // SHADOW REGISTER
   if (SEG_LEN > 0) begin : g_shadow
+    // The capture is built one row entry and one column entry wider than the segment, so the
+    // entry selects of a side with no spares stay in range, since slang checks them even in a
+    // loop that never runs.
+    localparam int PAD_W = SEG_LEN + ROW_ENTRY_W + COL_ENTRY_W;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PAD_W-1:0] capture_pad;  // bits above the segment stay zero
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [SEG_LEN-1:0] capture_seg;
 
     always_comb begin
-      capture_seg = '0;
+      capture_pad = '0;
       for (int i = 0; i < SPARE_ROWS; i++) begin
         if (!(mg_capture_new && row_committed[i])) begin
-          capture_seg[i*ROW_ENTRY_W] = row_en[i];
-          capture_seg[i*ROW_ENTRY_W+1+:ROW_BITS] = row_addr[i];
+          capture_pad[i*ROW_ENTRY_W] = row_en[i];
+          capture_pad[i*ROW_ENTRY_W+1+:ROW_BITS] = row_addr[i];
         end
       end
       for (int j = 0; j < SPARE_COLS; j++) begin
         if (!(mg_capture_new && col_committed[j])) begin
-          capture_seg[COL_BASE+j*COL_ENTRY_W] = col_en[j];
-          capture_seg[COL_BASE+j*COL_ENTRY_W+1+:BIT_W] = col_bit[j];
+          capture_pad[COL_BASE+j*COL_ENTRY_W] = col_en[j];
+          capture_pad[COL_BASE+j*COL_ENTRY_W+1+:BIT_W] = col_bit[j];
         end
       end
     end
+
+    assign capture_seg = capture_pad[SEG_LEN-1:0];
 
     // A capture wins over a shift in the same cycle.
     always_ff @(posedge clk) begin

@@ -96,7 +96,9 @@ module tj_handshake #(
       .q_o  ({src_peer_echo, src_peer_flag, src_ack})
   );
 
-  assign src_ready_o = src_state_q == READY && !src_req_q && !src_ack && !src_peer_flag && !src_echo_q;
+  // A synchronous reset acts only at the next edge, so the port refuses words while it is low.
+  assign src_ready_o = src_rst_n && src_state_q == READY && !src_req_q && !src_ack && !src_peer_flag &&
+      !src_echo_q;
   assign src_accept  = src_valid_i && src_ready_o;
 
   always_comb begin
@@ -213,7 +215,7 @@ module tj_handshake #(
     dst_ack_d   = dst_ack_q;
     if (dst_capture) begin
       dst_valid_d = 1'b1;
-    end else if (dst_valid_q && dst_ready_i) begin
+    end else if (dst_valid_o && dst_ready_i) begin
       dst_valid_d = 1'b0;
       dst_ack_d   = 1'b1;
     end else if (dst_ack_q && !dst_req) begin
@@ -267,7 +269,7 @@ module tj_handshake #(
     end
   end
 
-  assign dst_valid_o = dst_valid_q;
+  assign dst_valid_o = dst_valid_q && dst_rst_n;
   assign dst_data_o = dst_data_q;
   assign dst_peer_rst_o = dst_peer_flag;
 
