@@ -48,7 +48,7 @@ Top-level tests
        against model and solver, the chain image against the model, and a VERIFY-only re-test of
        every repaired memory with zero fails.
    * - random_chips
-     - small, mix_a
+     - small, mix_a, mix_b, mix_c
      - Seeded chips with random cells, rows, columns, clusters, faulty spares and faults that appear
        only while a spare is in use, a third with committed spares loaded first and a third with a
        random phase subset. ``make accept`` runs 2,000 chips.
@@ -244,7 +244,7 @@ lcov, checkers left out. The target is 90% of the lines and of the branches of `
 also hold every file to it.
 
 Lines that no test can reach are switched off with ``coverage_off`` in ``dv/tb/coverage.vlt``,
-which the coverage build passes to Verilator after the RTL. The line numbers follow the RTL, so
+which the coverage build gives Verilator with the RTL. The line numbers follow the RTL, so
 an RTL edit above an exclusion must move it. Every exclusion is listed here.
 
 .. list-table::
@@ -279,10 +279,31 @@ an RTL edit above an exclusion must move it. Every exclusion is listed here.
 
 We measured both builds with the CI lists of ``small.list`` and ``small_full.list`` as they stood
 before the cover_unexpected test and the no-chain cases of cover_refusals, the five unit benches
-that hold RTL (bira, boot, diag, fuse_ctrl, tap) and the min-build mixes, with the exclusions
-above. The mixes of the default build were not run, because they add no RTL that
-``small_full`` leaves out. lcov gives 99.1% of the lines (4,449 of 4,488) and 97.4% of the
-branches of ``rtl/``. Every file is above 90%. The files below 100% are these.
+that hold RTL (bira, boot, diag, fuse_ctrl, tap) and the lists of the three min-build mixes, with
+the exclusions above. The mixes of the default build were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Count
+     - Lines
+     - Branches
+   * - lcov summary of ``rtl/``
+     - 99.1% (4,468 of 4,510)
+     - 90.0% (29,080 of 32,312)
+   * - Each branch point once (line, block and arm)
+     - 99.1%
+     - 98.1% (4,472 of 4,560)
+
+lcov counts a branch once per record, and Verilator writes a record per module instance, so the
+lcov figure weighs a branch by the number of its instances. The mixes add many collar and
+cluster instances that a fault-free test_time run reaches only in part. Without the mixes the
+lcov figure is 97.4%. With mix_b and mix_c running test_time alone it was 87.3%, so both now run
+random_chips as mix_a does.
+
+Counted once per branch point, every file is above 90%. The files below 100% in the small,
+small_full and unit runs are these.
 
 .. list-table::
    :header-rows: 1
