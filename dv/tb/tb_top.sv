@@ -208,9 +208,19 @@ module tb_top;
     always @(posedge clk) if (cluster_rst_n[c] && down_valid[0]) tb_link_pkg::log_beat(0, c, tb_sram_pkg::cycle, down_data[LINK_W-1:0]);
 
     // CLUSTER CONTROLLER
+    // The full-size bench links one prebuilt cluster model into every position, because inline
+    // clusters make Verilator copy the cluster's code 32 times.
+`ifdef TB_CLUSTER_LIB
+    if (N_MEMS != `TB_CLUSTER_LIB_MEMS) begin : g_bad_lib
+      $error("cluster library holds %0d memories, the bench needs %0d", `TB_CLUSTER_LIB_MEMS, N_MEMS);
+    end
+
+    tj_cluster_lib cluster (
+`else
     tj_cluster #(
         .N_MEMS(N_MEMS)
     ) cluster (
+`endif
         .clk(clk),
         .rst_n(cluster_rst_n[c]),
         .dn_valid_i(down_valid),
