@@ -15,18 +15,21 @@ Checks not in CI yet
   target is written yet. The power budget and the chain length are checked
   by concurrent assertions in every simulation, and tj_bira builds the
   three-string instance that the proof will use.
-- **Full-size configuration.** The 32 x 32 configuration (fullsize and
-  fullsize_full) still does not build in CI time, so the smoke run of 1,024
-  memories and the boot acceptance test at full size have no result. The
-  cost grows with the number of clusters, not with the memories. With two
-  clusters, 16 and 32 memories a cluster verilate in the same time, while
-  every added cluster costs about 10 CPU seconds of Verilator and 13 MB of
-  C++. Verilator gives every tj_cluster instance its own copy of the
-  cluster's code, because after port substitution the functions refer to
-  signals of their own instance. At 32 clusters Verilator ran for about 14
-  minutes at 5.2 GB and wrote 433 MB of C++, which we stopped before it was
-  compiled. Collars, memory models, their checkers and the per-memory
-  interfaces are not the cause.
+- **Full-size configuration.** The 32 x 32 build with every option
+  (fullsize_full) now builds and passes its boot list, but not in CI time,
+  so ``fullsize_full.boot.list`` runs outside CI. Its pre-build step
+  verilates tj_cluster once, at 32 memories and with its bound checkers,
+  as a Verilator library (about 60 s), and the bench links that one model
+  at all 32 positions. The bench itself still writes 224 MB of C++, most
+  of it the 32 tj_collar variants (one per memory index), their bound
+  checkers and the top-level scheduling of 1,024 memories. On a loaded
+  machine with two threads the build took 1,071 s, about 27 CPU minutes,
+  with a peak of 1.7 GB. The simulation runs at about 90 cycles a second,
+  four fifths of it in the bench rather than in the clusters, so
+  boot_accept takes about 100 s and boot_reset 530 to 610 s. A CI list
+  of boot_accept at 0, 2 and 4 stages and boot_reset at 2 would cost about
+  42 CPU minutes, against the 10 we allow it. The min build at full size
+  (fullsize) still places tj_cluster inline and has no list.
 - **Cluster as a hierarchical block.** Verilating tj_cluster once as a
   Verilator hierarchical block (hier_block) would make the cost one cluster.
   With Verilator 5.052 it does not work yet:
@@ -47,13 +50,16 @@ Checks not in CI yet
     found why. A small case with a parameterized block, a parameter from a
     package, a bind and -finline does use its block.
 
-- **Boot time at 1,024 memories.** Not measured at the top level (see the
-  item above). The loader's unit testbench (unit_boot, budget tests), with
-  32 chain models of 32 memories and 150 records in four passes at two link
-  stages, gives repair-done 2,881 and 2,889 cycles after reset release,
-  against the 6,000 required. The top-level boot_accept test on the small
-  configuration (2 clusters of 7 memories, 141 records) gives 1,634 and
-  1,648 cycles.
+- **Boot time at 1,024 memories.** Measured at the top level, outside CI
+  (``python3 dv/run.py --tests --suite boot --filter top_fullsize_full``).
+  boot_accept with 146 records in four passes gives repair-done 1,912,
+  1,933 and 1,883 cycles after reset release at 0, 2 and 4 link stages
+  (seeds 41, 42 and 43), against the 6,000 required. Every repair port,
+  and the chain read-back of clusters 0 and 31, equals the model's merge
+  of the valid passes. boot_reset passes at 0, 2 and 4 stages, with every
+  reboot at 1,877 cycles at 0 stages. The test asks for 150 spares, and
+  spares of one memory in one pass share a record, so the image holds 146
+  records rather than the 150 of the requirement.
 - **Acceptance run with fuses.** make accept now also runs the 2,000 chips
   of the build with fuses (small_full.accept.list), where each chip
   programs a pass, decodes the image, reboots and re-tests. That run has
@@ -81,8 +87,9 @@ Targets missed
   which must pass within 60 minutes, has not been measured. From the CPU
   time it would take about 50 minutes with perfect use of both cores, so
   it is at risk.
-- **Full-size configuration in CI.** Not met, see above. A 32 x 32 build
-  with every cluster verilated separately does not fit CI's time.
+- **Full-size configuration in CI.** Not met, see above. With the cluster
+  built once as a library, the 32 x 32 build and its boot tests still cost
+  about 42 CPU minutes.
 
 Weaknesses found by reasoning
 -----------------------------

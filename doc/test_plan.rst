@@ -154,6 +154,10 @@ real-power check at the collars runs in every test.
        unrepairable memory's full log, and the clear.
 
 The full-size boot test (``fullsize_full.boot.list``) is outside CI, see the known-issues list.
+Its configuration has a pre-build step (``dv/tb/configs/fullsize_full.pre``) that verilates
+tj_cluster once, at 32 memories and with its bound checkers, as a Verilator library. The bench is
+then built with ``TB_CLUSTER_LIB`` defined and places the library's wrapper (tj_cluster_lib) at
+every cluster position, and the cover points bound inside the cluster are left out of that build.
 
 Cover points
 ------------
