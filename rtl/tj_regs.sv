@@ -375,17 +375,6 @@ module tj_regs
       .type_table_o (type_table)
   );
 
-  // PROGRAM WRITE STROBES
-  // Every accepted write marks its item for the clusters' program copies, even
-  // when the value does not change.
-  logic prog_write;
-
-  assign prog_write = state_q == ACC_EXEC && req_write_q && !exec_error && prog_hit;
-  assign prog.wr_elem = prog_write && req_addr_q[15:7] == 9'h001;
-  assign prog.wr_bg = prog_write && req_addr_q[15:6] == 10'h001;
-  assign prog.wr_sections = prog_write && req_addr_q[15:6] == 10'h000;
-  assign prog.wr_index = req_addr_q[6:2];
-
   // ERROR CASES
   always_comb begin
     exec_error = 1'b0;

@@ -248,6 +248,15 @@ module tj_regs_prog
     end
   end
 
+  // PROGRAM WRITE STROBES
+  // Every accepted write marks its item for the clusters' program copies, even
+  // when the value does not change. They are driven here, beside the rest of
+  // the modport, because a parent driver splits the net in a hierarchical netlist.
+  assign prog.wr_elem = write_i && addr_i[15:7] == 9'h001;
+  assign prog.wr_bg = write_i && addr_i[15:6] == 10'h001;
+  assign prog.wr_sections = write_i && addr_i[15:6] == 10'h000;
+  assign prog.wr_index = addr_i[6:2];
+
   // OUTPUTS
   assign prog.elem = elem_q;
   assign prog.bg = bg_q;
