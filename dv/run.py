@@ -181,16 +181,23 @@ def coverage_records(path):
 
 
 def point_hits(records, name):
-    """Counts of the records at or below a named node, by comment or by hierarchy path."""
+    """Hits of a named cover point, or of each bin below a named covergroup node, summed over
+    every bench and instance that has it."""
     parts = name.split(".")
-    hits = []
+    bins = {}
     for kind, hier, comment, count in records:
         if kind not in ("user", "covergroup"):
             continue
         path = hier.split(".")
-        if comment == name or any(path[i:i + len(parts)] == parts for i in range(len(path))):
-            hits.append(count)
-    return hits
+        if comment == name:
+            bins[()] = bins.get((), 0) + count
+            continue
+        for i in range(len(path) - len(parts) + 1):
+            if path[i:i + len(parts)] == parts:
+                below = tuple(path[i + len(parts):])
+                bins[below] = bins.get(below, 0) + count
+                break
+    return list(bins.values())
 
 
 def coverage_report(build, data_files):
