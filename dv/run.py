@@ -206,9 +206,12 @@ def coverage_report(build, data_files):
     out.mkdir(parents=True, exist_ok=True)
     log = out / "coverage.log"
     merged, info, rtl_info = out / "merged.dat", out / "all.info", out / "rtl.info"
+    by_line, by_source = out / "by_line.dat", out / "by_source.dat"
     steps = [
         ["verilator_coverage", "--write", str(merged), *map(str, data_files)],
-        ["verilator_coverage", "--write-info", str(info), str(merged)],
+        # each RTL line and branch counts once, summed over every instance and parameter variant
+        ["verilator_coverage", "--write", str(by_source), str(by_line)],
+        ["verilator_coverage", "--write-info", str(info), str(by_source)],
         ["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1", str(merged)],
         ["lcov", "--branch-coverage", "--extract", str(info), "rtl/*", "-o", str(out / "rtl_chk.info")],
         ["lcov", "--branch-coverage", "--remove", str(out / "rtl_chk.info"), "rtl/chk/*", "-o", str(rtl_info)],
@@ -218,6 +221,11 @@ def coverage_report(build, data_files):
     text = summary = ""
     ok = bool(data_files) and all(shutil.which(step[0]) for step in steps)
     for step in steps if ok else []:
+        if step[2] == str(by_source):
+            # drop the instance path and the parameter variant in the page name (tj_collar__A8_M1)
+            by_line.write_text("".join(
+                re.sub(r"(\x01page\x02[^\x01']*?)__[^\x01']*", r"\1", re.sub(r"\x01h\x02[^\x01']*", "", line)) + "\n"
+                for line in merged.read_text(errors="replace").splitlines()))
         proc = subprocess.run(step, cwd=ROOT, capture_output=True, text=True)
         summary = proc.stdout + proc.stderr
         text += f"$ {' '.join(step[:3])} ...\n{summary}"
