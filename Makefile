@@ -95,7 +95,7 @@ coverage:
 
 # every CI check, counted; ends with the pass/fail line
 ci:
-	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --lint --elab --tests --mutants
+	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --lint --elab --formal --tests --coverage --mutants
 
 clean:
 	rm -rf $(BUILD)
