@@ -65,12 +65,14 @@ Checks not in CI yet
   programs a pass, decodes the image, reboots and re-tests. That run has
   not been done. Its last run without fuses, before the cluster split, had
   no disagreement.
-- **make synth and make pnr.** make synth now synthesizes tj_collar at its
+- **make synth and make pnr.** make synth synthesizes tj_collar at its
   largest geometry, tj_cluster at 32 memories and tj_top at 32 clusters.
-  tj_collar and tj_cluster have been run (see the README) and meet 400 MHz
-  before placement. tj_top at 32 clusters has no result: its synthesis
-  stopped in Yosys's proc step, which ran for over 20 minutes before we
-  ended it. make pnr is not written.
+  tj_collar and tj_cluster meet 400 MHz before placement. tj_top now runs
+  to a netlist (about an hour, most of it in ABC, because each of the 32
+  link ports is mapped as its own module) but misses 400 MHz by 1,058 ps
+  with a total negative slack of 659 ns. The worst path is the scheduler's
+  release sum, which adds the group weights of all 32 clusters in one
+  cycle. The failing paths are not fixed yet. make pnr is not written.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check

@@ -136,6 +136,6 @@ result. Test time is measured with two link stages in each direction.
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,515 cells, +1,447 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 163,131 cells, +1,288 ps | `make synth-cluster` |
-| tj_top at 32 clusters, every option on | no negative slack | no result: Yosys's proc step ran for over 20 minutes and was stopped | `make synth-top` |
+| tj_top at 32 clusters, every option on | no negative slack | 477,168 cells, -1,058 ps (not met), hold +55 ps | `make synth-top` |
 | Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
 | CI time on eight cores | at most 15 minutes | 18 min 40 s and 19 min 55 s in two runs (not met) | `.ci/run` |
