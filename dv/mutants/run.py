@@ -38,10 +38,14 @@ def previous_code(lines, number):
 
 
 def locate(row, lines):
-    """Index of the row's line: at its drawn number, or moved with the same line of code above it."""
+    """Index of the row's line: at its drawn number, the one line with its text, or moved with the
+    same line of code above it."""
     number = int(row["line"]) - 1
     if number < len(lines) and lines[number] == row["old"]:
         return number
+    same = [index for index, text in enumerate(lines) if text == row["old"]]
+    if len(same) == 1:
+        return same[0]
     # The code above the line is taken from the file as it was when the row was drawn.
     drawn = subprocess.run(["git", "log", "-n", "1", "--format=%H", "-S", row["id"] + "\t", "--",
                             str(TABLE.relative_to(ROOT))], cwd=ROOT, capture_output=True, text=True).stdout.strip()
