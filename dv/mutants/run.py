@@ -38,8 +38,8 @@ def previous_code(lines, number):
 
 
 def locate(row, lines):
-    """Index of the row's line: at its drawn number, the one line with its text, or moved with the
-    same line of code above it."""
+    """Index of the row's line: at its drawn number, the one line with its text, moved with the same
+    line of code above it, or the same occurrence of its text."""
     number = int(row["line"]) - 1
     if number < len(lines) and lines[number] == row["old"]:
         return number
@@ -59,7 +59,11 @@ def locate(row, lines):
         return None
     above = previous_code(old_lines, number)
     matches = [index for index, text in enumerate(lines) if text == row["old"] and previous_code(lines, index) == above]
-    return matches[0] if len(matches) == 1 else None
+    if len(matches) == 1:
+        return matches[0]
+    # the same occurrence of the text, when the file still has as many
+    old_same = [index for index, text in enumerate(old_lines) if text == row["old"]]
+    return same[old_same.index(number)] if len(same) == len(old_same) else None
 
 
 def run_row(row, build, jobs, coverage=False):
