@@ -52,14 +52,14 @@ Checks not in CI yet
 
 - **Boot time at 1,024 memories.** Measured at the top level, outside CI
   (``python3 dv/run.py --tests --suite boot --filter top_fullsize_full``).
-  boot_accept with 146 records in four passes gives repair-done 1,912,
-  1,933 and 1,883 cycles after reset release at 0, 2 and 4 link stages
+  boot_accept with 150 records in four passes gives repair-done 1,931,
+  1,948 and 1,905 cycles after reset release at 0, 2 and 4 link stages
   (seeds 41, 42 and 43), against the 6,000 required. Every repair port,
   and the chain read-back of clusters 0 and 31, equals the model's merge
-  of the valid passes. boot_reset passes at 0, 2 and 4 stages, with every
-  reboot at 1,877 cycles at 0 stages. The test asks for 150 spares, and
-  spares of one memory in one pass share a record, so the image holds 146
-  records rather than the 150 of the requirement.
+  of the valid passes. The test's argument counts spares, and spares of
+  one memory in one pass share a record, so the list asks for 154 spares
+  to get 150 records. boot_reset passes at 0, 2 and 4 stages, with every
+  reboot at 1,877 cycles at 0 stages.
 - **Acceptance run with fuses.** make accept now also runs the 2,000 chips
   of the build with fuses (small_full.accept.list), where each chip
   programs a pass, decodes the image, reboots and re-tests. That run has

@@ -130,7 +130,7 @@ result. Test time is measured with two link stages in each direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.0% (5,327 against 5,120 cycles) | `make test` (test_time) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.8% (18,482 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,251 against 68,438 cycles) | `make test` (test_time) |
-| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 1,933 cycles at the top level (1,912 and 1,883 at 0 and 4 stages, 146 records); 2,881 and 2,889 cycles in the loader's unit testbench | `dv/run.py --tests --suite boot --filter top_fullsize_full` (outside CI), `make test` (unit_boot budget_1, budget_2) |
+| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 1,948 cycles at the top level (1,931 and 1,905 at 0 and 4 stages); 2,881 and 2,889 cycles in the loader's unit testbench | `dv/run.py --tests --suite boot --filter top_fullsize_full` (outside CI), `make test` (unit_boot budget_1, budget_2) |
 | Boot staging | at most 4 kbit | 2,787 bits of fuse data at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements, in the last run before the cluster split; not run since | `make accept` |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
