@@ -296,7 +296,9 @@ def main():
         checks += ["elab-min", "elab-full", "elab-cluster", "elab-collar"]
     if args.formal:
         checks += ["formal"]
-    check_jobs = [pool.submit(PRIORITY_CHECK, 1, make_check, target, build) for target in checks]
+    # the proofs run on one slot for several minutes, so they start with the builds
+    check_jobs = [pool.submit(PRIORITY_BUILD if target == "formal" else PRIORITY_CHECK, 1, make_check, target, build)
+                  for target in checks]
 
     selected = []
     if args.tests:
