@@ -28,7 +28,7 @@ COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,1
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) all lint elab test coverage mutants ci clean model synth-bira accept full-count $(addprefix lint-,$(BUILDS)) \
+.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) all lint elab test coverage mutants ci clean model synth-bira accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
@@ -157,6 +157,10 @@ synth-bira:
 # ACCEPTANCE (outside CI): 2,000 seeded chips on the small configuration
 accept:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests --suite accept --timeout 7200
+
+# FULL-SIZE BOOT (outside CI): 32 clusters of 32 memories, each cluster linked from one prebuilt library
+boot-full:
+	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests --suite boot --filter top_fullsize_full --timeout 3600
 
 # FULL CLUSTER COUNT (outside CI): 32 clusters of two memories, a long compile
 full-count:

@@ -8,13 +8,22 @@ feature and no known data corruption or hang.
 Checks not in CI yet
 --------------------
 
-- **Coverage and formal.** Every unit now runs at the top level, so make
-  coverage (90% of lines and branches and the test plan's cover points) and
-  make formal (analyzer soundness on 8 x 8 with two spare rows and one
-  spare column, the power budget, the chain bit count) are due. Neither
-  target is written yet. The power budget and the chain length are checked
-  by concurrent assertions in every simulation, and tj_bira builds the
-  three-string instance that the proof will use.
+- **Bounded and missing proofs.** make formal runs in CI (see
+  ``doc/formal.rst``). The analyzer's enumerated verdict and early exit are
+  checked only on fail maps of up to three words (bounded at depths 9 and
+  7), the handshake crossing only to 80 steps and without a progress
+  property, and the full analyzer with four spare rows and two spare
+  columns is not proved. The analyzer instance uses a type of eight rows,
+  below the type table's smallest legal size, because no legal type is that
+  small. The induction helpers name internal signals of tj_bira and
+  tj_sched, so a restructure of either must update them.
+- **Coverage counting.** make coverage runs in CI and counts each RTL line
+  and branch once, summed over every instance and parameter variant. In
+  Verilator's own records every parameter variant of a module (each collar
+  of a mix, for example) has its own branch points, and counted that way
+  the branches of the CI lists reach 89.1%, below the 90% asked. The
+  exclusions in ``dv/tb/coverage.vlt`` name RTL line numbers, so an RTL edit
+  above an excluded line must move its exclusion. Nothing checks that yet.
 - **Full-size configuration.** The 32 x 32 build with every option
   (fullsize_full) now builds and passes its boot list, but not in CI time,
   so ``fullsize_full.boot.list`` runs outside CI. Its pre-build step
@@ -28,8 +37,9 @@ Checks not in CI yet
   four fifths of it in the bench rather than in the clusters, so
   boot_accept takes about 100 s and boot_reset 530 to 610 s. A CI list
   of boot_accept at 0, 2 and 4 stages and boot_reset at 2 would cost about
-  42 CPU minutes, against the 10 we allow it. The min build at full size
-  (fullsize) still places tj_cluster inline and has no list.
+  42 CPU minutes, more than CI can take, so it runs as make boot-full.
+  The min build at full size (fullsize) still places tj_cluster inline and
+  has no list.
 - **Cluster as a hierarchical block.** Verilating tj_cluster once as a
   Verilator hierarchical block (hier_block) would make the cost one cluster.
   With Verilator 5.052 it does not work yet:
@@ -51,7 +61,7 @@ Checks not in CI yet
     package, a bind and -finline does use its block.
 
 - **Boot time at 1,024 memories.** Measured at the top level, outside CI
-  (``python3 dv/run.py --tests --suite boot --filter top_fullsize_full``).
+  (make boot-full).
   boot_accept with 150 records in four passes gives repair-done 1,931,
   1,948 and 1,905 cycles after reset release at 0, 2 and 4 link stages
   (seeds 41, 42 and 43), against the 6,000 required. Every repair port,
@@ -60,11 +70,15 @@ Checks not in CI yet
   one memory in one pass share a record, so the list asks for 154 spares
   to get 150 records. boot_reset passes at 0, 2 and 4 stages, with every
   reboot at 1,877 cycles at 0 stages.
-- **Acceptance run with fuses.** make accept now also runs the 2,000 chips
-  of the build with fuses (small_full.accept.list), where each chip
-  programs a pass, decodes the image, reboots and re-tests. That run has
-  not been done. Its last run without fuses, before the cluster split, had
-  no disagreement.
+- **Acceptance run with fuses.** make accept runs the 2,000 chips of the
+  build with fuses (small_full.accept.list), where each chip programs a
+  pass, decodes the image, reboots and re-tests. A partial run flagged
+  only chips whose run had no verify pass, where the test demanded zero
+  fails after the reboot although the model, which the re-test also
+  matched, predicted the verify failure. The test now demands zero fails
+  only after a run with a verify pass. The whole 2,000-chip run with that
+  test has not been done, and the run without fuses has not been repeated
+  since the cluster split.
 - **make synth and make pnr.** make synth synthesizes tj_collar at its
   largest geometry, tj_cluster at 32 memories and tj_top at 32 clusters.
   tj_collar and tj_cluster meet 400 MHz before placement. tj_top now runs
@@ -81,20 +95,44 @@ Checks not in CI yet
 Targets missed
 --------------
 
-- **CI time.** Two clean-clone ``.ci/run`` runs took 19 minutes 55 seconds
-  and 18 minutes 40 seconds on eight cores (about 95 to 100 CPU minutes),
-  against the aim of 15. Most of it is ten
-  top-level Verilator builds (the small and mix configurations in both
-  builds) and the 30 mutant rebuilds. The run restricted to two cores,
-  which must pass within 60 minutes, has not been measured. From the CPU
-  time it would take about 50 minutes with perfect use of both cores, so
-  it is at risk.
+- **CI time.** Before coverage and formal joined CI, two clean-clone
+  ``.ci/run`` runs took 19 minutes 55 seconds and 18 minutes 40 seconds on
+  eight cores (about 95 to 100 CPU minutes), against the aim of 15. Most of
+  it was eight top-level Verilator builds and the 30 mutant rebuilds. A
+  top-level mutant rebuild now compiles only the one of 24 C++ groups that
+  holds its module and takes the rest from ccache (about 45 CPU seconds
+  against 280), while the proofs add about 10 CPU minutes and coverage
+  slows the tests. The run with coverage and formal has not been timed on
+  a quiet machine, and the run restricted to two cores, which must pass
+  within 60 minutes, has not been measured.
 - **Full-size configuration in CI.** Not met, see above. With the cluster
   built once as a library, the 32 x 32 build and its boot tests still cost
   about 42 CPU minutes.
 
 Weaknesses found by reasoning
 -----------------------------
+
+- **Handshake reset in mid-transfer.** The formal check of tj_handshake
+  finds a trace (step 61) in which a reset of one side overlaps a word in
+  flight. The source sees the reset late and drops the word, the
+  destination recovers and still takes the request, and the old word is
+  delivered after the source has taken a new one. Both TAP crossings use
+  tj_handshake, so a clk or TRST reset during a REGACC or NETWORK transfer
+  could deliver a stale word. This is data corruption, so a release needs
+  it fixed. The proof's earlier failure, a word accepted while the source's
+  synchronous reset was low, is fixed.
+- **Marker check length.** The marker's last bit equals its first, so a
+  chain 15 or more bits longer than the table can pass the check on old
+  contents that match the marker, and with data behind the marker a shorter
+  chain can pass on matching data. The chain proof is too small to reach
+  either case.
+- **START after an aborted preparation.** If a run is aborted while it is
+  being prepared, a START in the cycle the old run's time estimate finishes
+  takes that estimate. Only the launch policy reads it. An abort that meets
+  the natural end of a run gives two done pulses. The scheduler proof
+  assumes no START while an estimate is running.
+- **Analyzer load after finish.** What a lane load does between finish and
+  result_valid is not specified. The analyzer proof assumes none comes.
 
 - **Handshake hold against a slow tck.** After a reset, each side of
   tj_handshake trusts the other side's echo after a fixed hold of 32 of its
@@ -164,7 +202,5 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-None in the last run. Earlier runs of the tests marked ``_s4`` ran at zero
-stages, because the run-time stage count was set in an initial block that
-raced with the link interface's own. That is fixed, and they now run at
-four stages.
+- formal/handshake_reset_sync and formal/handshake_reset_async fail on the
+  handshake trace above (listed in ``known_failures.list``).

@@ -83,22 +83,26 @@ testbench models. Ports, links, registers and algorithms are specified in
 
 ## Build and test
 
-The flow needs Verilator 5.052, slang, Yosys with `read_slang`, GNU make,
-Python 3, ccache and OpenOCD. `make model` also needs rumur, and the
-synthesis targets need the OpenROAD flow scripts in `$FLOW_HOME`.
+The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
+with Yices and Bitwuzla, GNU make, Python 3, ccache, lcov and OpenOCD.
+`make model` also needs rumur, and the synthesis targets need the OpenROAD
+flow scripts in `$FLOW_HOME`.
 
 ```
 make lint     # Verilator -Wall and slang on both builds, the cluster, the collar and the link pipe
 make elab     # Yosys: no latch, loop, undriven or multiply driven net
 make test     # every unit and top-level test, on both builds
+make coverage # the tests built with coverage; lines and branches of rtl/ and the cover points
+make formal   # SymbiYosys proofs of dv/formal/ (doc/formal.rst)
 make mutants  # the mutant table, each row against its test
 make model    # Murphi model of the hub-cluster link (outside CI)
 make accept   # 2,000 seeded chips against the model and the solver (outside CI)
+make boot-full # boot tests on 32 clusters of 32 memories (outside CI)
 make synth    # tj_collar, tj_cluster and tj_top through synthesis and timing (outside CI)
 ```
 
 CI runs `bash .ci/run`, which installs what is missing and calls `make ci`
-(lint, elaboration, tests and mutants). Results are written under `build/`,
+(lint, elaboration, formal, the tests with the coverage check, and mutants). Results are written under `build/`,
 and the last line of a run counts passes and failures. Tests listed in
 `dv/tests/cases/known_failures.list` are expected to fail and are also listed
 in `doc/known_issues.rst`.
@@ -130,12 +134,15 @@ result. Test time is measured with two link stages in each direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.0% (5,327 against 5,120 cycles) | `make test` (test_time) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.8% (18,482 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,251 against 68,438 cycles) | `make test` (test_time) |
-| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 1,948 cycles at the top level (1,931 and 1,905 at 0 and 4 stages); 2,881 and 2,889 cycles in the loader's unit testbench | `dv/run.py --tests --suite boot --filter top_fullsize_full` (outside CI), `make test` (unit_boot budget_1, budget_2) |
+| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 1,948 cycles at the top level (1,931 and 1,905 at 0 and 4 stages); 2,881 and 2,889 cycles in the loader's unit testbench | `make boot-full` (outside CI), `make test` (unit_boot budget_1, budget_2) |
 | Boot staging | at most 4 kbit | 2,787 bits of fuse data at 32 clusters | count from the RTL |
-| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements, in the last run before the cluster split; not run since | `make accept` |
+| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, 994 chips run, every verdict agrees, 32 chips flagged by a re-test check that was too strict (see the known issues) | `make accept` |
+| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.3% of lines (4,365 of 4,394), 98.1% of branches (1,817 of 1,852), with random_chips also run on mix_b_full and mix_c_full | `make coverage` |
+| Test plan cover points | every point hit | 149 of 149 | `make coverage` |
+| Formal proofs | every property proved | every task passes except the two handshake jobs with a reset in mid-transfer (see the known issues) | `make formal` |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,515 cells, +1,447 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 163,131 cells, +1,288 ps | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 477,168 cells, -1,058 ps (not met), hold +55 ps | `make synth-top` |
 | Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
-| CI time on eight cores | at most 15 minutes | 18 min 40 s and 19 min 55 s in two runs (not met) | `.ci/run` |
+| CI time on eight cores | at most 15 minutes without coverage and formal, about 30 with them | 18 min 40 s and 19 min 55 s in two runs without coverage and formal (not met); not yet measured with them | `.ci/run` |
