@@ -326,8 +326,8 @@ class tb_fuse_test extends tb_test;
 
   // Program the model's new spares, check the image, reboot and compare every repair
   // register with the union of the valid passes, then re-test the repaired memories. Zero
-  // fails are demanded only after a run with a verify pass, because without one a spare that
-  // fails only in use stays in the repair. The re-test's verdicts always follow the model.
+  // fails are demanded only after a run with a verify pass. Without one the model can predict
+  // a failing re-test, and the re-test's verdicts always follow the model.
   task fuse_and_reboot(int list[$], string when, bit verified = 1);
     tj_fuse_record_t records[$];
     tj_fuse_record_t decoded[$];
