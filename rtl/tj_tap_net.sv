@@ -27,10 +27,6 @@ module tj_tap_net
   localparam int TAG_W = 2;
   localparam int INDEX_W = N_CLUSTERS > 1 ? $clog2(N_CLUSTERS) : 1;
 
-  // tck-domain holds cover three clk and three tck cycles while clk runs faster.
-  localparam int TCK_HOLD = 8;
-  localparam int CLK_HOLD = 32;
-
   typedef logic [N_CLUSTERS-1:0][MAX_MEMS-1:0] masks_t;
   typedef logic [N_CLUSTERS-1:0][NET_STATUS_W-1:0] statuses_t;
 
@@ -200,8 +196,6 @@ module tj_tap_net
   // CROSSINGS
   tj_handshake #(
       .DATA_W         ($bits(request_t)),
-      .SRC_HOLD       (TCK_HOLD),
-      .DST_HOLD       (CLK_HOLD),
       .SRC_ASYNC_RESET(1'b1),
       .DST_ASYNC_RESET(1'b0)
   ) u_request (
@@ -233,8 +227,6 @@ module tj_tap_net
   // the tck-side copy that the segments capture.
   tj_handshake #(
       .DATA_W         ($bits(snapshot_t)),
-      .SRC_HOLD       (CLK_HOLD),
-      .DST_HOLD       (TCK_HOLD),
       .SRC_ASYNC_RESET(1'b0),
       .DST_ASYNC_RESET(1'b1)
   ) u_response (

@@ -31,10 +31,6 @@ module tj_tap_regacc
   localparam int REQ_W = TAG_W + 1 + APB_ADDR_W + APB_DATA_W;
   localparam int ANSWER_W = TAG_W + 1 + APB_DATA_W;
 
-  // tck-domain holds cover three clk and three tck cycles while clk runs faster.
-  localparam int TCK_HOLD = 8;
-  localparam int CLK_HOLD = 32;
-
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
     logic                  write;
@@ -184,8 +180,6 @@ module tj_tap_regacc
   // CROSSINGS
   tj_handshake #(
       .DATA_W         (REQ_W),
-      .SRC_HOLD       (TCK_HOLD),
-      .DST_HOLD       (CLK_HOLD),
       .SRC_ASYNC_RESET(1'b1),
       .DST_ASYNC_RESET(1'b0)
   ) u_request (
@@ -209,8 +203,6 @@ module tj_tap_regacc
 
   tj_handshake #(
       .DATA_W         (ANSWER_W),
-      .SRC_HOLD       (CLK_HOLD),
-      .DST_HOLD       (TCK_HOLD),
       .SRC_ASYNC_RESET(1'b0),
       .DST_ASYNC_RESET(1'b1)
   ) u_response (

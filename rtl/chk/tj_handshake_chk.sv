@@ -8,13 +8,15 @@ module tj_handshake_chk #(
     input logic              src_rst_n,
     input logic              src_valid_i,
     input logic              src_ready_o,
+    input logic [DATA_W-1:0] src_data_i,
     input logic              src_done_o,
     input logic              src_drop_o,
     input logic              src_req_q,
     input logic              src_ack,
-    input logic              src_peer_flag,
-    input logic              src_peer_echo,
-    input logic              src_flag,
+    input logic              src_peer_recovering,
+    input logic [       1:0] src_code_q,
+    input logic [       1:0] src_mirror_q,
+    input logic [       1:0] src_peer_mirror,
     input logic              src_accept,
     input logic [DATA_W-1:0] src_data_q,
     input logic              dst_clk,
@@ -23,78 +25,124 @@ module tj_handshake_chk #(
     input logic              dst_ready_i,
     input logic [DATA_W-1:0] dst_data_o,
     input logic              dst_ack_q,
+    input logic              dst_valid_q,
     input logic              dst_req,
-    input logic              dst_flag,
-    input logic              dst_peer_echo,
+    input logic              dst_peer_recovering,
+    input logic [       1:0] dst_code_q,
+    input logic [       1:0] dst_mirror_q,
+    input logic [       1:0] dst_peer_mirror,
     input logic              dst_capture
 );
+
+  localparam logic [1:0] CODE_READY = 2'b10;
+  localparam logic [1:0] LATE_EDGES = 2'd2;  // destination edges that may still see a reset source's request
+  localparam logic [5:0] PROGRESS_CYCLES = 6'd40;  // cycles of either clock from a request to its presentation
 
   // RESET TRACKING
   // On an asynchronous side, reset_seen stays set from a reset until the next
   // clock edge, so a property that spans a reset between two edges is not
-  // judged. Each side must see the echo of its own flag, with no request in
-  // sight on the destination side, and then see it drop before it moves a word.
+  // judged.
   logic src_reset_seen;
-  logic src_echo_seen;
-  logic src_recovered;
   logic src_off;
   logic dst_reset_seen;
-  logic dst_echo_seen;
-  logic dst_recovered;
   logic dst_off;
 
   if (SRC_ASYNC_RESET) begin : g_src_async
     always_ff @(posedge src_clk or negedge src_rst_n) begin
-      if (!src_rst_n) begin
-        src_reset_seen <= 1'b1;
-        src_echo_seen  <= 1'b0;
-        src_recovered  <= 1'b0;
-      end else begin
-        src_reset_seen <= 1'b0;
-        if (src_flag && src_peer_echo) src_echo_seen <= 1'b1;
-        if (src_echo_seen && !src_flag && !src_peer_echo) src_recovered <= 1'b1;
-      end
+      if (!src_rst_n) src_reset_seen <= 1'b1;
+      else src_reset_seen <= 1'b0;
     end
   end else begin : g_src_sync
     assign src_reset_seen = 1'b0;
-    always_ff @(posedge src_clk) begin
-      if (!src_rst_n) begin
-        src_echo_seen <= 1'b0;
-        src_recovered <= 1'b0;
-      end else begin
-        if (src_flag && src_peer_echo) src_echo_seen <= 1'b1;
-        if (src_echo_seen && !src_flag && !src_peer_echo) src_recovered <= 1'b1;
-      end
-    end
   end
 
   if (DST_ASYNC_RESET) begin : g_dst_async
     always_ff @(posedge dst_clk or negedge dst_rst_n) begin
-      if (!dst_rst_n) begin
-        dst_reset_seen <= 1'b1;
-        dst_echo_seen  <= 1'b0;
-        dst_recovered  <= 1'b0;
-      end else begin
-        dst_reset_seen <= 1'b0;
-        if (dst_flag && dst_peer_echo && !dst_req) dst_echo_seen <= 1'b1;
-        if (dst_echo_seen && !dst_flag && !dst_peer_echo) dst_recovered <= 1'b1;
-      end
+      if (!dst_rst_n) dst_reset_seen <= 1'b1;
+      else dst_reset_seen <= 1'b0;
     end
   end else begin : g_dst_sync
     assign dst_reset_seen = 1'b0;
-    always_ff @(posedge dst_clk) begin
-      if (!dst_rst_n) begin
-        dst_echo_seen <= 1'b0;
-        dst_recovered <= 1'b0;
-      end else begin
-        if (dst_flag && dst_peer_echo && !dst_req) dst_echo_seen <= 1'b1;
-        if (dst_echo_seen && !dst_flag && !dst_peer_echo) dst_recovered <= 1'b1;
-      end
-    end
   end
 
   assign src_off = !src_rst_n || src_reset_seen;
   assign dst_off = !dst_rst_n || dst_reset_seen;
+
+  // WORD RECORDS
+  // Records start from known values and are never reset, because either side
+  // can be reset alone with a word in flight. Each word handed over notes how
+  // many words the destination had taken, and a source reset ends its life.
+  // verilator lint_off PROCASSINIT
+  logic word_valid_q = 1'b0;
+  logic word_live_q = 1'b0;
+  logic [DATA_W-1:0] word_q;
+  logic [2:0] base_q = '0;
+  logic [2:0] delivered_q = '0;
+  logic [2:0] taken;
+  logic [5:0] epoch_q = '0;
+  logic [5:0] epoch_seen_q = '0;
+  logic [1:0] late_q = 2'd3;
+  logic [5:0] wait_q = '0;
+  logic [5:0] src_wait_q = '0;
+  logic waiting;
+  logic dst_valid_was_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  logic deliver;
+  logic present;
+
+  assign deliver    = dst_valid_o && dst_ready_i;
+  assign present    = dst_valid_o && !dst_valid_was_q;
+  assign taken      = delivered_q - base_q;
+  assign waiting    = !dst_valid_o && (src_valid_i || src_req_q);
+
+  // A word waits too long only once both clocks have run PROGRESS_CYCLES.
+  always @(posedge src_clk) begin
+    if (!waiting || epoch_q != epoch_seen_q) src_wait_q <= '0;
+    else if (src_wait_q != '1) src_wait_q <= src_wait_q + 6'd1;
+  end
+
+  if (SRC_ASYNC_RESET) begin : g_src_records_async
+    always @(negedge src_rst_n) epoch_q <= epoch_q + 6'd1;
+
+    always @(posedge src_clk or negedge src_rst_n) begin
+      if (!src_rst_n) begin
+        word_live_q <= 1'b0;
+      end else if (src_accept) begin
+        word_valid_q <= 1'b1;
+        word_live_q  <= 1'b1;
+        word_q       <= src_data_i;
+        base_q       <= delivered_q;
+      end
+    end
+  end else begin : g_src_records_sync
+    logic src_in_reset_q;
+
+    always @(posedge src_clk) begin
+      src_in_reset_q <= !src_rst_n;
+      if (!src_rst_n) begin
+        if (!src_in_reset_q) epoch_q <= epoch_q + 6'd1;
+        word_live_q <= 1'b0;
+      end else if (src_accept) begin
+        word_valid_q <= 1'b1;
+        word_live_q  <= 1'b1;
+        word_q       <= src_data_i;
+        base_q       <= delivered_q;
+      end
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    epoch_seen_q <= epoch_q;
+    dst_valid_was_q <= dst_valid_o;
+    if (deliver) delivered_q <= delivered_q + 3'd1;
+    if (epoch_q != epoch_seen_q) late_q <= 2'd1;
+    else if (late_q != 2'd3) late_q <= late_q + 2'd1;
+    if (epoch_q != epoch_seen_q || !waiting) begin
+      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 6'd1;
+    end
+  end
 
   // SOURCE SIDE
   src_accept_starts_request :
@@ -102,24 +150,29 @@ module tj_handshake_chk #(
   else $error("tj_handshake_chk: accepted word without a request");
 
   src_ready_only_when_idle :
-  assert property (@(posedge src_clk) disable iff (src_off) src_ready_o |-> !src_req_q && !src_peer_flag)
-  else $error("tj_handshake_chk: source ready with a request pending or the destination in reset");
+  assert property (@(posedge src_clk) disable iff (src_off) src_ready_o |-> !src_req_q && !src_peer_recovering &&
+      src_code_q == CODE_READY)
+  else $error("tj_handshake_chk: source ready with a request pending or a side recovering");
 
   src_request_held :
-  assert property (@(posedge src_clk) disable iff (src_off) src_req_q && !src_ack && !src_peer_flag |=> src_req_q)
+  assert property (@(posedge src_clk) disable iff (src_off) src_req_q && !src_ack && !src_peer_recovering |=> src_req_q)
   else $error("tj_handshake_chk: request withdrawn without acknowledge or destination reset");
 
   src_data_stable :
   assert property (@(posedge src_clk) disable iff (src_off) src_req_q |=> !src_req_q || $stable(src_data_q))
   else $error("tj_handshake_chk: source word changed under a pending request");
 
-  src_accept_after_recovery :
-  assert property (@(posedge src_clk) disable iff (src_off) src_accept |-> src_recovered)
-  else $error("tj_handshake_chk: word accepted before the reset flag was echoed and dropped");
-
   src_done_or_drop :
   assert property (@(posedge src_clk) disable iff (src_off) !(src_done_o && src_drop_o))
   else $error("tj_handshake_chk: word both taken and dropped");
+
+  src_code_on_mirror :
+  assert property (@(posedge src_clk) disable iff (src_off) !$stable(src_code_q) |-> $past(src_peer_mirror == src_code_q))
+  else $error("tj_handshake_chk: source recovery stepped without its code mirrored back");
+
+  src_mirror_when_clear :
+  assert property (@(posedge src_clk) disable iff (src_off) !$stable(src_mirror_q) |-> !$past(src_req_q))
+  else $error("tj_handshake_chk: source mirrored a code with a request pending");
 
   // DESTINATION SIDE
   dst_valid_held :
@@ -133,17 +186,47 @@ module tj_handshake_chk #(
   else $error("tj_handshake_chk: new word presented before the acknowledge completed");
 
   dst_capture_when_ready :
-  assert property (@(posedge dst_clk) disable iff (dst_off) dst_capture |-> !dst_flag && dst_req)
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_capture |-> dst_code_q == CODE_READY &&
+      !dst_peer_recovering && dst_req)
   else $error("tj_handshake_chk: word captured during reset recovery");
 
-  dst_capture_after_recovery :
-  assert property (@(posedge dst_clk) disable iff (dst_off) dst_capture |-> dst_recovered)
-  else $error("tj_handshake_chk: word taken before the reset flag was echoed and dropped");
+  dst_code_on_mirror :
+  assert property (@(posedge dst_clk) disable iff (dst_off) !$stable(dst_code_q) |-> $past(dst_peer_mirror == dst_code_q))
+  else $error("tj_handshake_chk: destination recovery stepped without its code mirrored back");
+
+  dst_mirror_when_clear :
+  assert property (@(posedge dst_clk) disable iff (dst_off) !$stable(dst_mirror_q) |-> $past(
+      !dst_req && !dst_ack_q && !dst_valid_q
+  ))
+  else $error("tj_handshake_chk: destination mirrored a code with a word in flight");
 
   // The word seen by the destination never moves while its request is up.
   dst_sees_stable_word :
   assert property (@(posedge dst_clk) disable iff (dst_off) dst_req && $past(dst_req) |-> $stable(src_data_q))
   else $error("tj_handshake_chk: source word changed while the destination sees the request");
+
+  // WORDS
+  word_taken_once :
+  assert property (@(posedge dst_clk) word_valid_q |-> taken <= 3'd1)
+  else $error("tj_handshake_chk: word delivered twice");
+
+  word_latest :
+  assert property (@(posedge dst_clk) disable iff (dst_off) deliver |-> word_valid_q && taken == 3'd0 &&
+      dst_data_o == word_q)
+  else $error("tj_handshake_chk: delivered word is not the latest handed over");
+
+  word_live :
+  assert property (@(posedge dst_clk) disable iff (dst_off) present |-> word_live_q || epoch_q != epoch_seen_q ||
+      late_q <= LATE_EDGES)
+  else $error("tj_handshake_chk: word presented after its source was reset");
+
+  word_done_delivered :
+  assert property (@(posedge src_clk) disable iff (src_off) src_done_o |-> word_valid_q && taken == 3'd1)
+  else $error("tj_handshake_chk: done reported for a word not delivered");
+
+  word_progress :
+  assert property (@(posedge dst_clk) disable iff (dst_off) wait_q < PROGRESS_CYCLES || src_wait_q < PROGRESS_CYCLES)
+  else $error("tj_handshake_chk: word not presented within the progress bound");
 
 endmodule
 
