@@ -2338,8 +2338,10 @@ resets the TAP but not the crossings. Either reset selects IDCODE, closes
 every SIB, clears the REGACC report and marks the network copy stale, and
 tdo_en is low. A REGACC access or ENABLE write not yet handed to the clk
 domain is dropped. One already handed over completes there and its answer is
-dropped, so it is never reported. After trst_n rises the crossings need about
-16 tck cycles to recover, and an access started meanwhile waits. Nothing in
+dropped, so it is never reported. After trst_n rises each crossing recovers
+in three round trips between tck and clk, about 12 tck cycles at 50 MHz tck
+and 400 MHz clk, and an access started meanwhile waits. The recovery counts
+no cycles, so a slow or stopped clock delays it but never cuts it short. Nothing in
 the clk domain is reset, and clk-domain sequences, fuse program pulses among
 them, continue and keep their timing.
 
@@ -2499,9 +2501,10 @@ Cut off by a clk reset           0    1    1     1    its own   0
 
 An access in flight when clk is reset may or may not have taken effect
 before the reset, and it is never performed after it. After a clk reset the
-clk side raises a reset flag toward the tck side and accepts no TAP request
-until the tck side has dropped its pending request and acknowledged the
-flag, which takes a few tck cycles once tck runs. A TAP write that was in
+clk side of each crossing shows a recovery code to the tck side and accepts
+no TAP request until the tck side has dropped its pending request and
+mirrored the code back three times, which takes about 12 tck cycles once tck
+runs. A TAP write that was in
 flight when clk was reset is therefore never replayed into the fresh
 registers. An access started while clk is in reset or recovering waits and is
 performed once, after the recovery. A REGACC access and an APB access to one
