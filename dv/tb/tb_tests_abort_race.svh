@@ -54,6 +54,13 @@ class tb_race_test extends tb_test;
     return count;
   endfunction
 
+  // Rise cycles after a START, as text for a failure message.
+  function string rise_text(longint unsigned started);
+    string text = "";
+    foreach (rises[k]) if (rises[k] > started) text = {text, $sformatf(" +%0d", rises[k] - started)};
+    return text == "" ? " none" : text;
+  endfunction
+
   function longint unsigned first_rise(longint unsigned first);
     foreach (rises[k]) if (rises[k] >= first) return rises[k];
     return 0;
@@ -142,8 +149,8 @@ class tb_race_test extends tb_test;
   endtask
 
   // RUN END
-  // STATUS is polled back to back. done with busy is allowed in one read only, because the
-  // two bits need not change in the same cycle.
+  // STATUS is polled back to back. done with busy, or neither at the end, is allowed in one
+  // read only, because the two bits need not change in the same cycle.
   task wait_end(string label, longint unsigned max_cycles = 200_000);
     bit [31:0] status;
     bit done_busy = 0;
@@ -154,6 +161,7 @@ class tb_race_test extends tb_test;
         env.check(!done_busy, $sformatf("%s: STATUS.done set while the run is still busy", label));
         done_busy = 1;
       end else done_busy = 0;
+      if (!status[STATUS_BUSY] && !status[STATUS_DONE]) env.apb.read(REG_STATUS, status);
       if (!status[STATUS_BUSY]) break;
       if (cycle > limit) begin
         env.fail($sformatf("%s: run still busy after %0d cycles", label, max_cycles));
@@ -444,9 +452,14 @@ class tb_race_test extends tb_test;
 
   // Sorted, without repeats.
   static function void add_offset(ref int offsets[$], input int value);
-    foreach (offsets[k]) if (offsets[k] == value) return;
+    foreach (offsets[k]) begin
+      if (offsets[k] == value) return;
+      if (offsets[k] > value) begin
+        offsets.insert(k, value);
+        return;
+      end
+    end
     offsets.push_back(value);
-    offsets.sort();
   endfunction
 endclass
 
@@ -529,8 +542,8 @@ class test_abort_prepare extends tb_race_test;
                                                      aborted - started, offset));
     start_at(restart.phases, 0, restarted, refused);
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
-              "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run", offset, restarted - started,
-              rises_between(started + 1, restarted + 1)));
+              "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run (irq rose at%s)", offset, restarted - started,
+              rises_between(started + 1, restarted + 1), rise_text(started)));
     check_restart(restart, restarted, refused, $sformatf("abort at +%0d, restart at +%0d", offset,
                                                          restarted - started));
 
@@ -541,8 +554,8 @@ class test_abort_prepare extends tb_race_test;
     use_config(changed);
     start_at(changed.phases, 0, restarted, refused);
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
-              "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run", offset, restarted - started,
-              rises_between(started + 1, restarted + 1)));
+              "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run (irq rose at%s)", offset, restarted - started,
+              rises_between(started + 1, restarted + 1), rise_text(started)));
     check_restart(changed, restarted, refused, $sformatf("abort at +%0d, changed restart at +%0d", offset,
                                                          restarted - started));
 
@@ -566,17 +579,18 @@ class test_abort_prepare extends tb_race_test;
     abort_at(started + 5, aborted);
     start_at(quick.phases, started + at, restarted, refused);
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
-              "abort at +5, restart at +%0d: irq rose %0d times for the aborted run", restarted - started,
-              rises_between(started + 1, restarted + 1)));
+              "abort at +5, restart at +%0d: irq rose %0d times for the aborted run (irq rose at%s)", restarted - started,
+              rises_between(started + 1, restarted + 1), rise_text(started)));
     check_restart(quick, restarted, refused, $sformatf("abort at +5, restart at +%0d (aimed at +%0d)",
                                                        restarted - started, at));
   endtask
 endclass
 
 // ABORT AT THE END OF A RUN
-// The end cycle comes from the same run from idle. ABORT is written in every cycle around it and
-// followed by a START in the cycle after the end, by one three cycles later, or by nothing, when
-// the aborted run's own results are checked.
+// The end cycle, in which IRQ_STATUS[0] is set, comes from the same run from idle. ABORT is
+// written in every cycle around it and followed by a START aimed at the end cycle itself, at the
+// cycle after it or three cycles later, or by nothing, when the aborted run's own results are
+// checked. A START that meets a busy run is repeated at the earliest cycle.
 class test_abort_end extends tb_race_test;
   virtual task body();
     tb_race_config ending;
@@ -585,6 +599,7 @@ class test_abort_end extends tb_race_test;
     int span;
     int extra = 6;
     int checked = 0;
+    int lates[$] = '{0, 1, 4};
 
     members = '{tb_env::number(0, 0), tb_env::number(0, 1), tb_env::number(0, 4), tb_env::number(1, 2),
                 tb_env::number(1, 4)};
@@ -611,17 +626,18 @@ class test_abort_end extends tb_race_test;
       longint unsigned rise;
       int refused;
 
-      for (int late = 0; late <= 3; late += 3) begin
-        string label = $sformatf("abort at %s, restart %0d after the end", at_end(offset), late + 1);
+      foreach (lates[l]) begin
+        int late = lates[l];
+        string label = $sformatf("abort at %s, restart aimed at %s", at_end(offset), at_end(late));
         use_config(ending);
         clear_and_start(ending, started);
         env.set_enables(next.masks);
-        abort_at(started + ending.end_offset + offset, aborted);
-        env.check(aborted == started + ending.end_offset + offset, $sformatf(
+        abort_at(started + ending.end_offset + longint'(offset), aborted);
+        env.check(aborted == started + ending.end_offset + longint'(offset), $sformatf(
                   "%s: ABORT completed at %s", label, at_end(longint'(aborted - started - ending.end_offset))));
-        start_at(next.phases, started + ending.end_offset + 1 + late, restarted, refused);
+        start_at(next.phases, started + ending.end_offset + longint'(late), restarted, refused);
         env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
-                  "%s: irq rose %0d times for the aborted run", label, rises_between(started + 1, restarted + 1)));
+                  "%s: irq rose %0d times for the aborted run (irq rose at%s)", label, rises_between(started + 1, restarted + 1), rise_text(started)));
         check_restart(next, restarted, refused, $sformatf("%s (restart at %s)", label,
                                                   at_end(longint'(restarted - started - ending.end_offset))));
       end
@@ -632,7 +648,7 @@ class test_abort_end extends tb_race_test;
         longint unsigned limit;
         use_config(ending);
         clear_and_start(ending, started);
-        abort_at(started + ending.end_offset + offset, aborted);
+        abort_at(started + ending.end_offset + longint'(offset), aborted);
         limit = cycle + 100_000;
         while (first_rise(started + 1) == 0 && cycle < limit) @(env.sys.cb);
         clear_irq(cleared);
