@@ -8,10 +8,11 @@ typedef enum {
 typedef struct {
   tb_cut_kind_e kind;
   int half;  // clk cycles per TCK half period
-  int clk_offset;  // clk cycles from the launching TCK edge to rst_n low
-  int clk_length;
-  int trst_offset;  // trst_n falls half a clk cycle after this many clk cycles, -1 is before the edge
-  int trst_length;
+  int pulses;  // pulses of each reset, one after another
+  int clk_offset[3];  // clk cycles from the launching TCK edge to rst_n low
+  int clk_length[3];
+  int trst_offset[3];  // trst_n falls half a clk cycle after this many clk cycles, -1 is before the edge
+  int trst_length[3];
   bit tck_runs;  // TCK keeps running in Run-Test/Idle through the resets
   int tck_after;  // TCK cycles run after the resets, or clk cycles of stopped TCK
   bit after_done;  // the cut comes after the access was reported finished
@@ -32,6 +33,7 @@ typedef struct {
 class tb_tap_race_test extends tb_tap_test;
   int cuts = 28;
   int fixed_half;  // from +race_half, 0 draws a ratio per cut
+  int only_kind = -1;  // from +race_reset, -1 takes the three kinds in turn
   bit [31:0] shadow[bit [15:0]];
   int serial;
   int rows[string];
@@ -99,7 +101,7 @@ class tb_tap_race_test extends tb_tap_test;
     int band_low;
     int band_high;
 
-    cut.kind = tb_cut_kind_e'(number % 3);
+    cut.kind = only_kind >= 0 ? tb_cut_kind_e'(only_kind) : tb_cut_kind_e'(number % 3);
     cut.half = fixed_half != 0 ? fixed_half : pick_half();
     period = 2 * cut.half;
     case ((number / 3) % 4)
@@ -120,17 +122,27 @@ class tb_tap_race_test extends tb_tap_test;
         band_high = 16 * period;
       end
     endcase
-    cut.clk_offset = $urandom_range(band_low, band_high);
+    cut.clk_offset[0] = $urandom_range(band_low, band_high);
     case ($urandom_range(9))
-      0, 1, 2, 3, 4, 5: cut.clk_length = $urandom_range(1, period);
-      6, 7, 8: cut.clk_length = $urandom_range(period, 8 * period);
-      default: cut.clk_length = $urandom_range(200, 900);
+      0, 1, 2, 3, 4, 5: cut.clk_length[0] = $urandom_range(1, period);
+      6, 7, 8: cut.clk_length[0] = $urandom_range(period, 8 * period);
+      default: cut.clk_length[0] = $urandom_range(200, 900);
     endcase
-    cut.trst_offset = cut.clk_offset;
-    if (cut.kind == CUT_BOTH) cut.trst_offset += $urandom_range(0, 4 * period) - 2 * period;
-    if (cut.kind == CUT_TRST && number % 12 == 0) cut.trst_offset = -1;
-    if (cut.trst_offset < -1) cut.trst_offset = -1;
-    cut.trst_length = $urandom_range(1, 6 * period);
+    cut.trst_offset[0] = cut.clk_offset[0];
+    if (cut.kind == CUT_BOTH) cut.trst_offset[0] += $urandom_range(0, 4 * period) - 2 * period;
+    if (cut.kind == CUT_TRST && number % 12 == 0) cut.trst_offset[0] = -1;
+    if (cut.trst_offset[0] < -1) cut.trst_offset[0] = -1;
+    cut.trst_length[0] = $urandom_range(1, 6 * period);
+
+    // Later pulses are short and close, so a second reset meets the recovery from the first.
+    cut.pulses = $urandom_range(2) == 0 ? $urandom_range(2, 3) : 1;
+    if (cut.clk_length[0] > 8 * period) cut.pulses = 1;
+    for (int p = 1; p < cut.pulses; p++) begin
+      cut.clk_offset[p] = cut.clk_offset[p-1] + cut.clk_length[p-1] + $urandom_range(1, 6 * period);
+      cut.clk_length[p] = $urandom_range(1, 2 * period);
+      cut.trst_offset[p] = cut.trst_offset[p-1] + cut.trst_length[p-1] + $urandom_range(1, 6 * period);
+      cut.trst_length[p] = $urandom_range(1, 2 * period);
+    end
     cut.tck_runs = $urandom_range(9) < 7;
     cut.tck_after = cut.tck_runs ? $urandom_range(0, 3) : $urandom_range(0, 300);
     cut.after_done = 0;
@@ -152,11 +164,14 @@ class tb_tap_race_test extends tb_tap_test;
 
   function string cut_text(tb_cut_t cut);
     string text = $sformatf("%s, TCK half period %0d clk", cut.kind.name(), cut.half);
-    if (cut.kind != CUT_TRST)
-      text = {text, $sformatf(", rst_n low %0d clk after the launching edge for %0d", cut.clk_offset, cut.clk_length)};
-    if (cut.kind != CUT_CLK)
-      text = {text, $sformatf(", trst_n low %0.1f clk after the launching edge for %0d", real'(cut.trst_offset) + 0.5,
-                              cut.trst_length)};
+    for (int p = 0; p < cut.pulses; p++) begin
+      if (cut.kind != CUT_TRST)
+        text = {text, $sformatf(", rst_n low %0d clk after the launching edge for %0d", cut.clk_offset[p],
+                                cut.clk_length[p])};
+      if (cut.kind != CUT_CLK)
+        text = {text, $sformatf(", trst_n low %0.1f clk after the launching edge for %0d",
+                                real'(cut.trst_offset[p]) + 0.5, cut.trst_length[p])};
+    end
     text = {text, cut.tck_runs ? $sformatf(", TCK running then %0d more", cut.tck_after) :
         $sformatf(", TCK stopped for %0d clk more", cut.tck_after)};
     if (cut.after_done) text = {text, ", after the access finished"};
@@ -179,13 +194,16 @@ class tb_tap_race_test extends tb_tap_test;
     jtag.step(1);
   endtask
 
-  // The rising TCK edge that leaves Update-DR, with the resets of the cut placed around it.
+  // The rising TCK edge that leaves Update-DR, with the resets of the cut placed around it. TCK
+  // runs past every TRST pulse and, where there are several, past every clk reset, so the next
+  // access starts after the last one. A single long clk reset lets it start during the reset.
   task launch_with_cut(tb_cut_t cut);
     bit trst = cut.kind != CUT_CLK;
     bit clk = cut.kind != CUT_TRST;
-    int trst_end = trst ? cut.trst_offset + cut.trst_length + 2 : 0;
-    int clk_start = clk ? cut.clk_offset + 1 : 0;
-    int span = trst_end > clk_start ? trst_end : clk_start;
+    int last = cut.pulses - 1;
+    int trst_end = trst ? cut.trst_offset[last] + cut.trst_length[last] + 2 : 0;
+    int clk_end = !clk ? 0 : cut.pulses == 1 ? cut.clk_offset[0] + 1 : cut.clk_offset[last] + cut.clk_length[last] + 1;
+    int span = trst_end > clk_end ? trst_end : clk_end;
     int period = 2 * cut.half;
 
     clk_busy = clk;
@@ -193,11 +211,14 @@ class tb_tap_race_test extends tb_tap_test;
     if (clk)
       fork
         begin
-          jtag.wait_clk(cut.half + cut.clk_offset);
-          env.drive_reset(BLOCK_HUB, 0, 1'b0);
-          clk_low = 1;
-          jtag.wait_clk(cut.clk_length);
-          env.drive_reset(BLOCK_HUB, 0, 1'b1);
+          jtag.wait_clk(cut.half + cut.clk_offset[0]);
+          for (int p = 0; p < cut.pulses; p++) begin
+            if (p > 0) jtag.wait_clk(cut.clk_offset[p] - cut.clk_offset[p-1] - cut.clk_length[p-1]);
+            env.drive_reset(BLOCK_HUB, 0, 1'b0);
+            clk_low = 1;
+            jtag.wait_clk(cut.clk_length[p]);
+            env.drive_reset(BLOCK_HUB, 0, 1'b1);
+          end
           clk_busy = 0;
         end
       join_none
@@ -209,12 +230,15 @@ class tb_tap_race_test extends tb_tap_test;
       end
       begin
         if (trst) begin
-          jtag.wait_clk(cut.half + cut.trst_offset);
-          @(posedge env.sys.clk);
-          jtag.vif.trst_n = 1'b0;
-          jtag.wait_clk(cut.trst_length);
-          @(posedge env.sys.clk);
-          jtag.vif.trst_n = 1'b1;
+          jtag.wait_clk(cut.half + cut.trst_offset[0]);
+          for (int p = 0; p < cut.pulses; p++) begin
+            if (p > 0) jtag.wait_clk(cut.trst_offset[p] - cut.trst_offset[p-1] - cut.trst_length[p-1]);
+            @(posedge env.sys.clk);
+            jtag.vif.trst_n = 1'b0;
+            jtag.wait_clk(cut.trst_length[p]);
+            @(posedge env.sys.clk);
+            jtag.vif.trst_n = 1'b1;
+          end
         end
       end
     join
@@ -225,8 +249,8 @@ class tb_tap_race_test extends tb_tap_test;
     end
     if (!cut.tck_runs) jtag.wait_clk(cut.tck_after);
 
-    // the next access is never launched ahead of the clk reset
-    while (!clk_low) jtag.wait_clk(1);
+    // the next access is never launched ahead of the clk reset, nor between two of them
+    while (!clk_low || cut.pulses > 1 && clk_busy) jtag.wait_clk(1);
   endtask
 
   task wait_clk_reset_over();
@@ -363,9 +387,16 @@ class tb_tap_race_test extends tb_tap_test;
 
   task setup_race();
     int value;
+    string kind;
     process::self().srandom(env.seed);
     if ($value$plusargs("race_cuts=%d", value)) cuts = value;
     if ($value$plusargs("race_half=%d", value)) fixed_half = value;
+    if ($value$plusargs("race_reset=%s", kind)) begin
+      if (kind == "trst") only_kind = CUT_TRST;
+      else if (kind == "clk") only_kind = CUT_CLK;
+      else if (kind == "both") only_kind = CUT_BOTH;
+      else env.fail($sformatf("+race_reset=%s is not trst, clk or both", kind));
+    end
     if (fixed_half < 4 && fixed_half != 0) env.fail($sformatf("TCK half period %0d is faster than 50 MHz", fixed_half));
     reset_shadow();
     open_tap();
@@ -407,7 +438,7 @@ class test_tap_race_regacc extends tb_tap_race_test;
     bit b_write = $urandom_range(1);
     bit clk = cut.kind != CUT_TRST;
     bit trst = cut.kind != CUT_CLK;
-    bit launched = !(trst && cut.trst_offset < 0);
+    bit launched = !(trst && cut.trst_offset[0] < 0);
     tb_jtag_bits_t word = '0;
     tb_jtag_bits_t out;
     tb_regacc_report_t report;
@@ -577,7 +608,7 @@ class test_tap_race_network extends tb_tap_race_test;
     bit [31:0] allowed[$];
     bit clk = cut.kind != CUT_TRST;
     bit trst = cut.kind != CUT_CLK;
-    bit launched = !(trst && cut.trst_offset < 0);
+    bit launched = !(trst && cut.trst_offset[0] < 0);
     bit [MAX_CLUSTERS-1:0] only = MAX_CLUSTERS'(1) << cluster;
     tb_jtag_bits_t word;
     tb_jtag_bits_t out;
@@ -587,6 +618,7 @@ class test_tap_race_network extends tb_tap_race_test;
     bit fresh_seen;
     bit landed;
     bit [31:0] last_mask;
+    int busy_tck = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 150);
 
     where = $sformatf("cut %0d at %0d: NETWORK write of ENABLE[%0d], %s", number, cycle, cluster, cut_text(cut));
     $display("[%0d] %s", cycle, where);
@@ -603,12 +635,21 @@ class test_tap_race_network extends tb_tap_race_test;
     a_mask = fresh(addr, '{prior});
     masks[cluster] = {8'($urandom_range(255)), 24'h0} | present(a_mask);
     a_mask = masks[cluster];
+    where = {where, $sformatf(", ENABLE before 0x%08h, A's mask 0x%08h", prior, present(a_mask))};
     jtag.select(IR_NETWORK);
     length = net_word(only, word, starts);
     shift_to_update(length, word, out);
     launch_with_cut(cut);
     if (trst) jtag.sib_open = '0;
-    recover(cut);
+
+    // Copies keep crossing while clk recovers, because NETWORK fetches them on its own.
+    fork
+      begin
+        jtag.select(IR_NETWORK);
+        jtag.idle(busy_tck);
+      end
+      recover(cut);
+    join
 
     // ENABLE holds its reset value after a clk reset, else the old or A's mask
     if (clk) reset_shadow();
@@ -619,12 +660,16 @@ class test_tap_race_network extends tb_tap_race_test;
     for (int c = 0; c < N_CLUSTERS; c++)
       if (c != cluster) apb_check(enable_reg(c), "ENABLE of another cluster");
 
-    // scan B writes its own mask, then polls until the copy is fresh
+    // Scan B writes its own mask, then polls until the copy is fresh. Copies are fetched one
+    // after another, so after 40 TCK cycles the copy that scan B captures, if not stale, was
+    // taken after the cut and shows the mask that ENABLE holds now.
     for (int c = 0; c < N_CLUSTERS; c++) masks[c] = shadow[enable_reg(c)];
     if (jtag.sib_open != only) net_scan_checked(only, 0, "scan that reopens the SIB", seen);
+    jtag.idle(40);
+    apb_check(addr, "ENABLE 40 TCK cycles later");
     b_mask = fresh(addr, '{prior, a_mask});
     masks[cluster] = {8'hA5, 24'h0} | b_mask;
-    net_scan_checked(only, 0, "scan B", seen);
+    net_scan_checked(only, 1, "scan B", seen);
     shadow[addr] = present(masks[cluster]);
     for (int n = 0; n < 60 && !fresh_seen; n++) begin
       jtag.idle(jtag.net_gap);
