@@ -116,7 +116,7 @@ def run_test(build, bench, test, timeout=TEST_TIMEOUT, coverage=False):
 
 
 # JOB SLOTS
-PRIORITY_BUILD, PRIORITY_TEST, PRIORITY_CHECK, PRIORITY_MUTANT = range(4)
+PRIORITY_FIRST, PRIORITY_BUILD, PRIORITY_MUTANT, PRIORITY_TEST = range(4)
 
 
 def done_future(value):
@@ -126,7 +126,7 @@ def done_future(value):
 
 
 class Scheduler:
-    """Runs queued jobs in priority order on a fixed number of slots."""
+    """Runs queued jobs in priority order, one slot per thread."""
 
     def __init__(self, slots):
         self.slots = slots
@@ -136,31 +136,37 @@ class Scheduler:
         self.stopping = False
         self.cond = threading.Condition()
         self.workers = [threading.Thread(target=self.work, daemon=True) for _ in range(slots)]
+
+    def start(self):
         for worker in self.workers:
             worker.start()
 
-    def submit(self, priority, size, function, *args):
+    def submit(self, priority, function, *args, threads=None):
+        """A job that names its threads is called with the number it got as its first argument."""
         future = concurrent.futures.Future()
         with self.cond:
             self.count += 1
-            heapq.heappush(self.queue, (priority, self.count, min(size, self.slots), future, function, args))
+            heapq.heappush(self.queue, (priority, self.count, threads, future, function, args))
             self.cond.notify_all()
         return future
 
     def work(self):
         while True:
             with self.cond:
-                self.cond.wait_for(lambda: self.stopping or (self.queue and self.queue[0][2] <= self.free))
+                self.cond.wait_for(lambda: self.stopping or (self.queue and self.free > 0))
                 if not self.queue:
                     return
-                _, _, size, future, function, args = heapq.heappop(self.queue)
-                self.free -= size
+                _, _, threads, future, function, args = heapq.heappop(self.queue)
+                # A job never waits for a second slot, and takes one only when no queued job
+                # could use it, so no slot stands idle while work is queued.
+                granted = max(1, min(threads or 1, self.free - len(self.queue)))
+                self.free -= granted
             try:
-                future.set_result(function(*args))
+                future.set_result(function(*args) if threads is None else function(granted, *args))
             except Exception as error:  # reported with the job's result
                 future.set_exception(error)
             with self.cond:
-                self.free += size
+                self.free += granted
                 self.cond.notify_all()
 
     def shutdown(self):
@@ -207,8 +213,8 @@ def coverage_report(build, data_files):
     log = out / "coverage.log"
     merged, info, rtl_info = out / "merged.dat", out / "all.info", out / "rtl.info"
     by_line, by_source = out / "by_line.dat", out / "by_source.dat"
+    merge = ["verilator_coverage", "--write", str(merged), *map(str, data_files)]
     steps = [
-        ["verilator_coverage", "--write", str(merged), *map(str, data_files)],
         # each RTL line and branch counts once, summed over every instance and parameter variant
         ["verilator_coverage", "--write", str(by_source), str(by_line)],
         ["verilator_coverage", "--write-info", str(info), str(by_source)],
@@ -217,22 +223,27 @@ def coverage_report(build, data_files):
         ["lcov", "--branch-coverage", "--remove", str(out / "rtl_chk.info"), "rtl/chk/*", "-o", str(rtl_info)],
         ["lcov", "--branch-coverage", "--summary", str(rtl_info)],
     ]
-    results = []
     text = summary = ""
-    ok = bool(data_files) and all(shutil.which(step[0]) for step in steps)
-    for step in steps if ok else []:
-        if step[2] == str(by_source):
-            # drop the instance path and the parameter variant in the page name (tj_collar__A8_M1)
-            by_line.write_text("".join(
-                re.sub(r"(\x01page\x02[^\x01']*?)__[^\x01']*", r"\1", re.sub(r"\x01h\x02[^\x01']*", "", line)) + "\n"
-                for line in merged.read_text(errors="replace").splitlines()))
+
+    def tool(step):
+        nonlocal text, summary
         proc = subprocess.run(step, cwd=ROOT, capture_output=True, text=True)
         summary = proc.stdout + proc.stderr
         text += f"$ {' '.join(step[:3])} ...\n{summary}"
-        if proc.returncode != 0:
+        return proc.returncode == 0
+
+    ok = bool(data_files) and all(shutil.which(step[0]) for step in [merge, *steps]) and tool(merge)
+    if ok:
+        # drop the instance path and the parameter variant in the page name (tj_collar__A8_M1)
+        by_line.write_text("".join(
+            re.sub(r"(\x01page\x02[^\x01']*?)__[^\x01']*", r"\1", re.sub(r"\x01h\x02[^\x01']*", "", line)) + "\n"
+            for line in merged.read_text(errors="replace").splitlines()))
+    for step in steps if ok else []:
+        if not tool(step):
             ok = False
             break
     log.write_text(text if ok else text + "\ncoverage merge failed or a tool is missing\n")
+    results = []
     for kind in ("lines", "branches"):
         match = re.search(rf"^\s*{kind}\.+: ([\d.]+)% \((\d+) of (\d+)", summary, re.M) if ok else None
         figure = float(match.group(1)) if match else 0.0
@@ -284,9 +295,9 @@ def main():
     known = {entry[0]: " ".join(entry[1:]) for entry in read_list(KNOWN)} if KNOWN.exists() else {}
     results = []
 
-    # Every job takes one slot per thread it runs: two for a build or a mutant, one for a test or
-    # a lint or elaboration check. Builds go first, then the tests of finished builds, so the
-    # longest chains start early.
+    # Every job takes one slot per thread. The proofs start first because they run longest on one
+    # slot, then the builds, then each finished build's mutants ahead of its tests, because a
+    # mutant is a rebuild and a test in one job.
     pool = Scheduler(max(1, args.jobs))
     threads = min(2, args.jobs)
     checks = []
@@ -296,40 +307,26 @@ def main():
         checks += ["elab-min", "elab-full", "elab-cluster", "elab-collar"]
     if args.formal:
         checks += ["formal"]
-    # the proofs run on one slot for several minutes, so they start with the builds
-    check_jobs = [pool.submit(PRIORITY_BUILD if target == "formal" else PRIORITY_CHECK, 1, make_check, target, build)
+    check_jobs = [pool.submit(PRIORITY_FIRST if target == "formal" else PRIORITY_TEST, make_check, target, build)
                   for target in checks]
 
     selected = []
     if args.tests:
         selected = [b for b in benches(args.suite) if re.search(args.filter, b[0])]
-        # the benches with the most tests build first; the mutants of their units reuse the objects
-        selected.sort(key=lambda bench: -len(bench[4]))
+        # top-level benches first, because they take longest to build, then by number of tests
+        selected.sort(key=lambda bench: (bench[0].startswith("unit_"), -len(bench[4])))
         if args.only:
             bench, test = args.only.split("/", 1)
             selected = [(*b[:4], [t for t in b[4] if t[0] == test]) for b in selected if b[0] == bench]
     test_jobs = {}
     lock = threading.Lock()
 
-    # A build queues its bench's tests before it returns, so they are known once it is done.
-    def build_and_queue(name, files, top, extra, tests):
-        bench, ok, secs = compile_bench(build, name, files, top, extra, threads,
-                                        args.coverage or args.coverage_build)
-        print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
-        with lock:
-            for test in tests:
-                if ok:
-                    test_jobs[(name, test[0])] = pool.submit(PRIORITY_TEST, 1, run_test, build, name, test, args.timeout,
-                                                              args.coverage)
-                else:
-                    test_jobs[(name, test[0])] = done_future((f"{name}/{test[0]}", False, 0.0,
-                                                              build / name / "compile.log"))
-        return bench, ok, secs
-
-    compile_jobs = [pool.submit(PRIORITY_BUILD, threads, build_and_queue, name, files, top, extra, tests)
-                    for name, files, top, extra, tests in selected]
-
-    mutant_jobs = []
+    # Each row waits for its bench's own build, so the compiler cache holds every object that
+    # the mutant leaves unchanged.
+    rows = {}
+    mutant_jobs = {}
+    order = []
+    waived = {}
     if args.mutants:
         spec = importlib.util.spec_from_file_location("mutants", ROOT / "dv" / "mutants" / "run.py")
         mutants = importlib.util.module_from_spec(spec)
@@ -337,8 +334,37 @@ def main():
         waived_file = ROOT / "dv" / "mutants" / "waived.list"
         waived = {entry[0]: " ".join(entry[1:]) for entry in read_list(waived_file)} if waived_file.exists() else {}
         for row in mutants.load_rows():
-            mutant_jobs.append(pool.submit(PRIORITY_MUTANT, 2, mutants.run_row, row, build / "mutants", 2,
-                                           args.coverage))
+            rows.setdefault(row["test"].split("/", 1)[0], []).append(row)
+            order.append(row["id"])
+
+    def queue_mutants(bench):
+        for row in rows.pop(bench, []):
+            mutant_jobs[row["id"]] = pool.submit(PRIORITY_MUTANT, mutants.run_row, row, build / "mutants",
+                                                 args.coverage, threads=threads)
+
+    # A build queues its bench's tests and mutants before it returns, so they are known once it is done.
+    def build_and_queue(granted, name, files, top, extra, tests):
+        bench, ok, secs = compile_bench(build, name, files, top, extra, granted,
+                                        args.coverage or args.coverage_build)
+        print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
+        with lock:
+            queue_mutants(name)
+            for test in tests:
+                if ok:
+                    test_jobs[(name, test[0])] = pool.submit(PRIORITY_TEST, run_test, build, name, test, args.timeout,
+                                                              args.coverage)
+                else:
+                    test_jobs[(name, test[0])] = done_future((f"{name}/{test[0]}", False, 0.0,
+                                                              build / name / "compile.log"))
+        return bench, ok, secs
+
+    compile_jobs = [pool.submit(PRIORITY_BUILD, build_and_queue, name, files, top, extra, tests, threads=threads)
+                    for name, files, top, extra, tests in selected]
+    # rows whose bench this run does not build
+    for bench in [bench for bench in rows if bench not in {name for name, *_ in selected}]:
+        queue_mutants(bench)
+    # the workers start once the first jobs are queued, so the priorities hold from the first pick
+    pool.start()
 
     for job in compile_jobs:
         job.result()
@@ -359,8 +385,8 @@ def main():
     if args.coverage:
         data = [build / name / f"{test[0]}.cov.dat" for name, _, _, _, tests in selected for test in tests]
         results += coverage_report(build, [path for path in data if path.exists()])
-    for job in mutant_jobs:
-        row, outcome = job.result()
+    for ident in order:
+        row, outcome = mutant_jobs[ident].result()
         log = build / "mutants" / row["id"] / "run.log"
         ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
         note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""

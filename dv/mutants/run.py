@@ -37,16 +37,8 @@ def previous_code(lines, number):
     return ""
 
 
-def locate(row, lines):
-    """Index of the row's line: at its drawn number, the one line with its text, moved with the same
-    line of code above it, or the same occurrence of its text."""
-    number = int(row["line"]) - 1
-    if number < len(lines) and lines[number] == row["old"]:
-        return number
-    same = [index for index, text in enumerate(lines) if text == row["old"]]
-    if len(same) == 1:
-        return same[0]
-    # The code above the line is taken from the file as it was when the row was drawn.
+def drawn_lines(row):
+    """The row's file as it was when the row was drawn, stripped, or None."""
     drawn = subprocess.run(["git", "log", "-n", "1", "--format=%H", "-S", row["id"] + "\t", "--",
                             str(TABLE.relative_to(ROOT))], cwd=ROOT, capture_output=True, text=True).stdout.strip()
     if not drawn:
@@ -54,19 +46,33 @@ def locate(row, lines):
     old = subprocess.run(["git", "show", f"{drawn}:{row['file']}"], cwd=ROOT, capture_output=True, text=True)
     if old.returncode != 0:
         return None
-    old_lines = [line.strip() for line in old.stdout.splitlines()]
-    if number >= len(old_lines) or old_lines[number] != row["old"]:
+    return [line.strip() for line in old.stdout.splitlines()]
+
+
+def locate(row, lines):
+    """Index of the row's line: at its drawn number, moved with the same line of code above it,
+    the one line with its text, or the same occurrence of its text."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number] == row["old"]:
+        return number
+    same = [index for index, text in enumerate(lines) if text == row["old"]]
+    old_lines = drawn_lines(row)
+    drawn_here = old_lines is not None and number < len(old_lines) and old_lines[number] == row["old"]
+    if drawn_here:
+        above = previous_code(old_lines, number)
+        matches = [index for index in same if previous_code(lines, index) == above]
+        if len(matches) == 1:
+            return matches[0]
+    if len(same) == 1:
+        return same[0]
+    if not drawn_here:
         return None
-    above = previous_code(old_lines, number)
-    matches = [index for index, text in enumerate(lines) if text == row["old"] and previous_code(lines, index) == above]
-    if len(matches) == 1:
-        return matches[0]
     # the same occurrence of the text, when the file still has as many
     old_same = [index for index, text in enumerate(old_lines) if text == row["old"]]
     return same[old_same.index(number)] if len(same) == len(old_same) else None
 
 
-def run_row(row, build, jobs, coverage=False):
+def run_row(jobs, row, build, coverage=False):
     """Killed only by a failing test: a build error or a wall-clock time-out is no kill."""
     work = build / row["id"]
     if not apply(row, work):

@@ -4,6 +4,7 @@ class tb_test;
   tj_model model;
   tj_solver solver = new();
   longint unsigned watchdog = 2_000_000;  // cycles for the whole test
+  bit stop_at_failure = 1;  // end the test at its first failed check
   int solver_disagreements;
   int chip_seed;  // printed with every disagreement
 
@@ -25,6 +26,10 @@ class tb_test;
       begin
         env.idle(int'(watchdog));
         env.fail($sformatf("watchdog: test still running after %0d cycles", watchdog));
+      end
+      begin
+        do env.idle(100); while (!stop_at_failure || env.failures == 0);
+        $display("[%0d] test stopped at its first failure", cycle);
       end
     join_any
     disable fork;
@@ -61,14 +66,27 @@ class tb_test;
   endfunction
 
   // The memories' contents are scrambled before each run, so no prediction can lean on what
-  // a previous run left behind. A zero limit takes eight times the model's lower bound on the
-  // run time plus 50,000 cycles.
+  // a previous run left behind.
   task run_and_check(bit [31:0] phases, longint unsigned max_cycles = 1_000_000, bit cut_ok = 0);
-    bit done;
+    predict_run(phases);
+    run_predicted(phases, max_cycles, cut_ok);
+  endtask
+
+  // A run limited to eight times the model's lower bound on its run time plus 50,000 cycles, so
+  // a hung run fails long before the test watchdog.
+  task run_and_check_bounded(bit [31:0] phases, bit cut_ok = 0);
+    predict_run(phases);
+    run_predicted(phases, 50_000 + 8 * longint'(model.lower_bound_cycles(phase_sel(phases))), cut_ok);
+  endtask
+
+  task predict_run(bit [31:0] phases);
     foreach (srams[num]) srams[num].scramble_contents();
     build_model();
     model.predict_all(phase_sel(phases));
-    if (max_cycles == 0) max_cycles = 50_000 + 8 * longint'(model.lower_bound_cycles(phase_sel(phases)));
+  endtask
+
+  task run_predicted(bit [31:0] phases, longint unsigned max_cycles, bit cut_ok);
+    bit done;
     env.run(phases, max_cycles, done);
     if (!done) return;
     check_results(phases, cut_ok);

@@ -96,6 +96,8 @@ class test_random_chips extends tb_fuse_test;
     int first_chip = 0;
     int programmed = 0;
     bit [31:0] word;
+    // Every chip runs, so the acceptance run reports each disagreement by its seed.
+    stop_at_failure = 0;
     void'($value$plusargs("chips=%d", chips));
     void'($value$plusargs("first_chip=%d", first_chip));
     env.apb.read(REG_BUILD, word);
@@ -214,7 +216,7 @@ class test_power_parallel extends tb_test;
       running = 1;
       fork
         begin
-          run_and_check(CTRL_ALL, 0);
+          run_and_check_bounded(CTRL_ALL);
           running = 0;
         end
         watch_power();

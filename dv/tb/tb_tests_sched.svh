@@ -26,7 +26,7 @@ class test_launch_order extends tb_test;
               {text, ": each memory must fit the budget alone, never both"});
     env.set_budget(budget);
     env.enable_only('{shorter, longer});
-    run_and_check(CTRL_ARRAY);
+    run_and_check_bounded(CTRL_ARRAY);
 
     group_span(longer, first_long, last_long);
     group_span(shorter, first_short, last_short);
