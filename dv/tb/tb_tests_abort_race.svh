@@ -194,11 +194,15 @@ class tb_race_test extends tb_test;
       end
     end
     for (int i = 1; i < out.size(); i++)
-      for (int k = i; k > 0 && (out[k].at < out[k-1].at || (out[k].at == out[k-1].at && out[k].cluster < out[k-1].cluster)); k--) begin
+      for (int k = i; k > 0 && order_key(out[k]) < order_key(out[k-1]); k--) begin
         tb_launch_t swap = out[k];
         out[k] = out[k-1];
         out[k-1] = swap;
       end
+  endfunction
+
+  static function longint unsigned order_key(tb_launch_t l);
+    return l.at * N_CLUSTERS + longint'(l.cluster);
   endfunction
 
   static function string launch_text(tb_launch_t l);
@@ -506,7 +510,8 @@ class test_abort_prepare extends tb_race_test;
     // window from the START write to the first launch of every cluster
     foreach (first_launch[c]) first_launch[c] = -1;
     foreach (prepare.launches[k])
-      if (first_launch[prepare.launches[k].cluster] < 0) first_launch[prepare.launches[k].cluster] = int'(prepare.launches[k].at);
+      if (first_launch[prepare.launches[k].cluster] < 0)
+        first_launch[prepare.launches[k].cluster] = int'(prepare.launches[k].at);
     foreach (first_launch[c]) if (first_launch[c] > window) window = first_launch[c];
     window += 4;
 
@@ -542,7 +547,8 @@ class test_abort_prepare extends tb_race_test;
                                                      aborted - started, offset));
     start_at(restart.phases, 0, restarted, refused);
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
-              "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run (irq rose at%s)", offset, restarted - started,
+              "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run (at%s)", offset,
+              restarted - started,
               rises_between(started + 1, restarted + 1), rise_text(started)));
     check_restart(restart, restarted, refused, $sformatf("abort at +%0d, restart at +%0d", offset,
                                                          restarted - started));
@@ -554,7 +560,8 @@ class test_abort_prepare extends tb_race_test;
     use_config(changed);
     start_at(changed.phases, 0, restarted, refused);
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
-              "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run (irq rose at%s)", offset, restarted - started,
+              "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run (at%s)", offset,
+              restarted - started,
               rises_between(started + 1, restarted + 1), rise_text(started)));
     check_restart(changed, restarted, refused, $sformatf("abort at +%0d, changed restart at +%0d", offset,
                                                          restarted - started));
@@ -579,7 +586,7 @@ class test_abort_prepare extends tb_race_test;
     abort_at(started + 5, aborted);
     start_at(quick.phases, started + at, restarted, refused);
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
-              "abort at +5, restart at +%0d: irq rose %0d times for the aborted run (irq rose at%s)", restarted - started,
+              "abort at +5, restart at +%0d: irq rose %0d times for the aborted run (at%s)", restarted - started,
               rises_between(started + 1, restarted + 1), rise_text(started)));
     check_restart(quick, restarted, refused, $sformatf("abort at +5, restart at +%0d (aimed at +%0d)",
                                                        restarted - started, at));
@@ -637,7 +644,8 @@ class test_abort_end extends tb_race_test;
                   "%s: ABORT completed at %s", label, at_end(longint'(aborted - started - ending.end_offset))));
         start_at(next.phases, started + ending.end_offset + longint'(late), restarted, refused);
         env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
-                  "%s: irq rose %0d times for the aborted run (irq rose at%s)", label, rises_between(started + 1, restarted + 1), rise_text(started)));
+                  "%s: irq rose %0d times for the aborted run (at%s)", label,
+                  rises_between(started + 1, restarted + 1), rise_text(started)));
         check_restart(next, restarted, refused, $sformatf("%s (restart at %s)", label,
                                                   at_end(longint'(restarted - started - ending.end_offset))));
       end
