@@ -124,8 +124,8 @@ class tb_tap_race_test extends tb_tap_test;
     endcase
     cut.clk_offset[0] = $urandom_range(band_low, band_high);
     case ($urandom_range(9))
-      0, 1, 2, 3, 4, 5: cut.clk_length[0] = $urandom_range(1, period);
-      6, 7, 8: cut.clk_length[0] = $urandom_range(period, 8 * period);
+      0, 1, 2, 3, 4: cut.clk_length[0] = $urandom_range(1, period);
+      5, 6, 7: cut.clk_length[0] = $urandom_range(period, 8 * period);
       default: cut.clk_length[0] = $urandom_range(200, 900);
     endcase
     cut.trst_offset[0] = cut.clk_offset[0];
@@ -662,11 +662,14 @@ class test_tap_race_network extends tb_tap_race_test;
 
     // Scan B writes its own mask, then polls until the copy is fresh. Copies are fetched one
     // after another, so after 40 TCK cycles the copy that scan B captures, if not stale, was
-    // taken after the cut and shows the mask that ENABLE holds now.
+    // taken after the cut and shows the mask that ENABLE holds now. After a TAP reset alone
+    // scan B may also come at once, because no copy from before the reset may count as fresh.
     for (int c = 0; c < N_CLUSTERS; c++) masks[c] = shadow[enable_reg(c)];
     if (jtag.sib_open != only) net_scan_checked(only, 0, "scan that reopens the SIB", seen);
-    jtag.idle(40);
-    apb_check(addr, "ENABLE 40 TCK cycles later");
+    if (clk || busy_tck != 0) begin
+      jtag.idle(40);
+      apb_check(addr, "ENABLE 40 TCK cycles later");
+    end
     b_mask = fresh(addr, '{prior, a_mask});
     masks[cluster] = {8'hA5, 24'h0} | b_mask;
     net_scan_checked(only, 1, "scan B", seen);
