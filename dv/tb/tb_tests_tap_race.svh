@@ -381,6 +381,9 @@ class tb_tap_race_test extends tb_tap_test;
     text = "";
     foreach (rows[key]) text = {text, $sformatf(" %s=%0d", key, rows[key])};
     $display("[%0d] REGACC captures:%s", cycle, text);
+    // a clk reset alone leaves the only reports of a cut-off access, and TRST the only empty ones
+    if (!outcomes.exists("CUT_CLK")) needed.delete(3);
+    if (!outcomes.exists("CUT_TRST") && !outcomes.exists("CUT_BOTH")) needed.delete(0);
     if (need_rows)
       foreach (needed[k]) env.check(rows.exists(needed[k]), $sformatf("capture table row \"%s\" never seen", needed[k]));
   endfunction
