@@ -28,7 +28,7 @@ COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,1
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) all lint elab test coverage mutants ci clean model synth-bira accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
+.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) all lint elab test coverage mutants ci clean model synth-bira synth-sched accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
@@ -153,6 +153,10 @@ $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner
 synth-bira:
 	bash syn/bira/run.sh $(abspath $(BUILD))/syn/bira
+
+# tj_sched alone at full size, between registers, with the same flow and corner
+synth-sched:
+	bash syn/sched/run.sh $(abspath $(BUILD))/syn/sched
 
 # ACCEPTANCE (outside CI): 2,000 seeded chips on the small configuration
 accept:

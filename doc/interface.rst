@@ -1701,8 +1701,8 @@ at the port.
 
 POWER counts a group's weight from the cycle after its launch, which is
 before DN_LAUNCH leaves the hub. If UP_DONE is on link_up_valid in cycle a,
-the weight leaves POWER in cycle a+5 (input flop, message flop, done flag and
-the release register). Both margins only delay launches, so power at the
+the weight leaves POWER in cycle a+6 (input flop, message flop, done flag and
+two release stages). Both margins only delay launches, so power at the
 memories always stays inside the reservation.
 
 A cluster whose link is lost during a run is not waited for. The port

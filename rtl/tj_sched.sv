@@ -28,6 +28,8 @@ module tj_sched
   localparam int SHARE_CMPS = 3;  // group sizes 2 to 4
   localparam int NEED_CMPS = 4;  // group sizes 1 to 4
   localparam int FORM_CMPS = SHARE_CMPS + NEED_CMPS;
+  localparam int RELEASE_PART = 8;  // clusters per partial release sum
+  localparam int RELEASE_PARTS = (N_CLUSTERS + RELEASE_PART - 1) / RELEASE_PART;
 
   // POLICY FIELDS
   localparam int POLICY_FIRST_COME = 0;  // lowest cluster first, largest group that fits
@@ -45,6 +47,7 @@ module tj_sched
     ST_FORM_SAME,
     ST_FORM_COUNT,
     ST_FORM_QUOT,
+    ST_FORM_OTHER,
     ST_FORM_NEED,
     ST_FORM_ISSUE,
     ST_FORM_CMP,
@@ -123,7 +126,9 @@ module tj_sched
   logic        [   POWER_W-1:0]                     active_q;
   logic        [   POWER_W-1:0]                     peak_q;
   logic        [   POWER_W-1:0]                     release_q;
-  logic                                             release_pending_q;
+  logic        [RELEASE_PARTS-1:0][POWER_W-1:0]     release_part_q;
+  logic        [           1:0]                     release_stage_q;  // a release in each stage
+  logic                                             release_pending;
   logic        [           5:0]                     index_q;  // memory or cluster in the prep steps
 
   // ESTIMATES
@@ -152,19 +157,25 @@ module tj_sched
   logic        [     LANES-1:0][MEM_IDX_W-1:0]      member_q;
   logic        [           3:0][  COUNT_W-1:0]      quot_q;  // groups needed with sizes 1 to 4
   logic        [       R_W-1:0]                     other_time_q;
+  logic        [       R_W-1:0]                     own_time_q;
+  logic        [   COUNT_W-1:0]                     full_groups;  // groups of four
+  logic        [       R_W-1:0]                     best_full_q;
+  logic        [      WC_W-1:0]                     best_work_q;
+  logic        [  WEIGHT_W-1:0]                     form_weight_q;
+  logic        [       G_W-1:0]                     form_gtime_q;
+  logic        [       E_W-1:0]                     form_gwork_q;
+  logic        [     E_W+1:0]                       form_gwork3_q;
+  logic        [     LANES-1:0][  GROUP_W-1:0]      weight_times_q;  // weight times 1 to 4
+  logic        [   GROUP_W-1:0]                     launch_weight_q;
   logic        [           2:0]                     fit_size_q;
   logic        [ NEED_CMPS-1:0][      R_W+1:0]      need_time_q;
   logic        [ FORM_CMPS-1:0]                     form_le;
   logic        [ FORM_CMPS-1:0]                     form_valid;
   logic        [           2:0]                     group_size_q;
-  logic        [       G_W-1:0]                     form_gtime;
-  logic        [       E_W-1:0]                     form_gwork;
-  logic        [  WEIGHT_W-1:0]                     form_weight;
   logic        [           2:0]                     share_size;
   logic        [           2:0]                     need_size;
   logic        [           2:0]                     size_pick;
   logic        [    N_MEMS-1:0]                     taken;
-  logic        [       E_W+2:0]                     taken_work;
   logic                                             drop_full;
   logic        [   POWER_W-1:0]                     launch_add;
   logic                                             do_launch;
@@ -173,10 +184,23 @@ module tj_sched
   logic        [N_CLUSTERS-1:0]                     abort_mark;
   logic        [    N_MEMS-1:0]                     same_next;
 
+  // DEFERRED ESTIMATE UPDATE
+  logic                                             take_q;  // launch or skip of the last cycle
+  logic                                             take_launch_q;
+  logic        [N_CLUSTERS-1:0]                     take_cluster_q;
+  logic                                             take_drop_q;
+  logic        [       E_W+2:0]                     taken_work_q;
+
   // PREP LOOKUP
   logic        [ MEM_IDX_W-1:0]                     prep_index;
   logic        [N_CLUSTERS-1:0]                     prep_hit;
   logic        [N_CLUSTERS-1:0][   TYPE_W-1:0]      prep_type;
+  logic                                             prep_issue;
+  logic                                             prep_add_q;
+  logic        [N_CLUSTERS-1:0][      E_W-1:0]      prep_work_q;
+  logic        [N_CLUSTERS-1:0][      G_W-1:0]      prep_time_q;
+  logic                                             total_add_q;
+  logic        [      WC_W-1:0]                     total_work_q;
 
   // GROUP TIME PER TYPE
   tj_sched_time #(
@@ -217,9 +241,6 @@ module tj_sched
   end
 
   assign group_entry = ctl.type_table[best_type];
-  assign form_gtime  = gtime_q[best_type];
-  assign form_gwork  = gwork_q[best_type];
-  assign form_weight = group_entry.weight;
 
   // CLUSTER SCAN
   assign scan_start  = state_q == ST_SCAN;
@@ -241,7 +262,7 @@ module tj_sched
       .idle_i           (cl_idle),
       .pending_i        (pending_q),
       .single_i         (phases_q.diag),
-      .release_pending_i(release_pending_q),
+      .release_pending_i(release_pending),
       .full_time_i      (full_time_q),
       .gtime_i          (gtime_q),
       .type_table_i     (ctl.type_table),
@@ -294,15 +315,10 @@ module tj_sched
 
   always_comb begin
     for (int k = 0; k < SHARE_CMPS; k++) begin
-      form_a[k] = CMP_W'(form_weight) * CMP_W'(k + 2);
+      form_a[k] = CMP_W'(weight_times_q[k+1]);
       form_b[k] = work_all_q;
       form_c[k] = CMP_W'(budget_q);
-      form_d[k] = '0;
-      for (int c = 0; c < N_CLUSTERS; c++) begin
-        if (best_cluster == CL_IDX_W'(c)) begin
-          form_d[k] = CMP_W'(work_q[c]);
-        end
-      end
+      form_d[k] = CMP_W'(best_work_q);
     end
     for (int k = 0; k < NEED_CMPS; k++) begin
       form_a[SHARE_CMPS+k] = CMP_W'(need_time_q[k]);
@@ -377,11 +393,10 @@ module tj_sched
   // A group takes the last partial group of its type when it holds at least
   // the remainder, and then one full-group time leaves the cluster.
   assign drop_full = 32'(group_size_q) >= 32'(2'(count_q - 1'b1)) + 1;
-  assign taken_work = (E_W + 3)'(form_gwork) * (E_W + 3)'(group_size_q);
   assign do_launch = state_q == ST_LAUNCH && !best_skip && !abort_q;
   assign do_skip = state_q == ST_LAUNCH && best_skip && !abort_q;
-  assign launch_add = do_launch ? POWER_W'(form_weight) * POWER_W'(group_size_q) : '0;
-  assign run_end = pending_q == '0 && running_q == '0 && !release_pending_q;
+  assign launch_add = do_launch ? POWER_W'(launch_weight_q) : '0;
+  assign run_end = pending_q == '0 && running_q == '0 && !release_pending;
 
   always_comb begin
     abort_mark = '0;
@@ -406,27 +421,38 @@ module tj_sched
     end
   end
 
+  assign full_groups = (count_q + COUNT_W'(3)) >> 2;
+
   // SEQUENCE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      busy_q       <= 1'b0;
-      done_q       <= 1'b0;
-      abort_q      <= 1'b0;
-      clear_q      <= 1'b0;
-      phases_q     <= '0;
-      budget_q     <= '0;
-      policy_q     <= '0;
-      index_q      <= '0;
-      same_q       <= '0;
-      count_q      <= '0;
-      member_q     <= '0;
-      quot_q       <= '0;
-      other_time_q <= '0;
-      fit_size_q   <= '0;
-      group_size_q <= '0;
-      lane_valid_q <= '0;
-      lane_mem_q   <= '0;
+      state_q         <= ST_IDLE;
+      busy_q          <= 1'b0;
+      done_q          <= 1'b0;
+      abort_q         <= 1'b0;
+      clear_q         <= 1'b0;
+      phases_q        <= '0;
+      budget_q        <= '0;
+      policy_q        <= '0;
+      index_q         <= '0;
+      same_q          <= '0;
+      count_q         <= '0;
+      member_q        <= '0;
+      quot_q          <= '0;
+      own_time_q      <= '0;
+      other_time_q    <= '0;
+      fit_size_q      <= '0;
+      group_size_q    <= '0;
+      lane_valid_q    <= '0;
+      lane_mem_q      <= '0;
+      best_full_q     <= '0;
+      best_work_q     <= '0;
+      form_weight_q   <= '0;
+      form_gtime_q    <= '0;
+      form_gwork_q    <= '0;
+      form_gwork3_q   <= '0;
+      weight_times_q  <= '0;
+      launch_weight_q <= '0;
     end else begin
       done_q  <= 1'b0;
       clear_q <= 1'b0;
@@ -456,9 +482,10 @@ module tj_sched
           end
         end
 
+        // One extra cycle at the end of each prep step drains its adder stage.
         ST_PREP_SUM: begin
           index_q <= index_q + 1'b1;
-          if (index_q == 6'(N_MEMS - 1)) begin
+          if (index_q == 6'(N_MEMS)) begin
             state_q <= ST_PREP_TOTAL;
             index_q <= '0;
           end
@@ -466,7 +493,7 @@ module tj_sched
 
         ST_PREP_TOTAL: begin
           index_q <= index_q + 1'b1;
-          if (index_q == 6'(N_CLUSTERS - 1)) begin
+          if (index_q == 6'(N_CLUSTERS)) begin
             state_q <= ST_SCAN;
           end
         end
@@ -482,39 +509,58 @@ module tj_sched
           end
         end
 
+        // The best candidate holds still while forming, so its estimates are registered once here.
         ST_FORM_SAME: begin
-          state_q <= ST_FORM_COUNT;
-          same_q  <= same_next;
-        end
-
-        ST_FORM_COUNT: begin
-          state_q     <= ST_FORM_QUOT;
-          count_q     <= count_ones(same_q);
-          member_q[0] <= first_set(same_q);
-          member_q[1] <= first_set(same_q & ~(N_MEMS'(1) << first_set(same_q)));
-        end
-
-        ST_FORM_QUOT: begin
-          state_q      <= ST_FORM_NEED;
-          quot_q[0]    <= count_q;
-          quot_q[1]    <= (count_q + 1'b1) >> 1;
-          quot_q[2]    <= groups_of_three(count_q);
-          quot_q[3]    <= (count_q + COUNT_W'(3)) >> 2;
-          other_time_q <= other_time(count_q);
-          member_q[2]  <= first_set(same_q & ~(N_MEMS'(1) << member_q[0]) & ~(N_MEMS'(1) << member_q[1]));
-          fit_size_q   <= '0;
-          for (int k = 1; k <= LANES; k++) begin
-            if (32'(form_weight) * k <= 32'(budget_q - active_q)) begin
-              fit_size_q <= 3'(k);
+          state_q       <= ST_FORM_COUNT;
+          same_q        <= same_next;
+          form_weight_q <= group_entry.weight;
+          form_gtime_q  <= gtime_q[best_type];
+          form_gwork_q  <= gwork_q[best_type];
+          for (int c = 0; c < N_CLUSTERS; c++) begin
+            if (best_cluster == CL_IDX_W'(c)) begin
+              best_full_q <= full_time_q[c];
+              best_work_q <= work_q[c];
             end
           end
         end
 
-        ST_FORM_NEED: begin
-          state_q <= ST_FORM_ISSUE;
+        ST_FORM_COUNT: begin
+          state_q       <= ST_FORM_QUOT;
+          count_q       <= count_ones(same_q);
+          member_q[0]   <= first_set(same_q);
+          member_q[1]   <= first_set(same_q & ~(N_MEMS'(1) << first_set(same_q)));
+          form_gwork3_q <= (E_W + 2)'(form_gwork_q) + ((E_W + 2)'(form_gwork_q) << 1);
+          for (int k = 0; k < LANES; k++) begin
+            weight_times_q[k] <= GROUP_W'(form_weight_q) * GROUP_W'(k + 1);
+          end
+        end
+
+        ST_FORM_QUOT: begin
+          state_q     <= ST_FORM_OTHER;
+          quot_q[0]   <= count_q;
+          quot_q[1]   <= (count_q + 1'b1) >> 1;
+          quot_q[2]   <= groups_of_three(count_q);
+          quot_q[3]   <= full_groups;
+          own_time_q  <= R_W'(form_gtime_q) * R_W'(full_groups);
+          member_q[2] <= first_set(same_q & ~(N_MEMS'(1) << member_q[0]) & ~(N_MEMS'(1) << member_q[1]));
+          fit_size_q  <= '0;
+          for (int k = 0; k < LANES; k++) begin
+            if (POWER_W'(weight_times_q[k]) <= budget_q - active_q) begin
+              fit_size_q <= 3'(k + 1);
+            end
+          end
+        end
+
+        ST_FORM_OTHER: begin
+          state_q <= ST_FORM_NEED;
+          other_time_q <= best_full_q > own_time_q ? best_full_q - own_time_q : '0;
           member_q[3] <= first_set(
               same_q & ~(N_MEMS'(1) << member_q[0]) & ~(N_MEMS'(1) << member_q[1]) & ~(N_MEMS'(1) << member_q[2])
           );
+        end
+
+        ST_FORM_NEED: begin
+          state_q <= ST_FORM_ISSUE;
         end
 
         ST_FORM_ISSUE: begin
@@ -533,6 +579,12 @@ module tj_sched
           lane_valid_q <= '0;
           for (int k = 0; k < LANES; k++) begin
             lane_valid_q[k] <= 3'(k) < size_pick;
+          end
+          launch_weight_q <= '0;
+          for (int k = 0; k < LANES; k++) begin
+            if (size_pick == 3'(k + 1)) begin
+              launch_weight_q <= weight_times_q[k];
+            end
           end
           if (best_skip) begin
             lane_mem_q[0] <= best_first;
@@ -555,33 +607,18 @@ module tj_sched
         default: state_q <= ST_IDLE;
       endcase
 
-      // End of run and abort
+      // Abort, and the end of a run. The end comes last so that an abort in
+      // the cycle a run ends naturally gives that run its one end.
+      if (abort_q && busy_q && state_q != ST_IDLE && state_q != ST_ABORT) begin
+        state_q <= ST_ABORT;
+      end
       if (busy_q && state_q inside {ST_SCAN, ST_SCAN_WAIT} && run_end) begin
         state_q <= ST_IDLE;
         busy_q  <= 1'b0;
         done_q  <= 1'b1;
       end
-      if (abort_q && busy_q && state_q != ST_IDLE && state_q != ST_ABORT) begin
-        state_q <= ST_ABORT;
-      end
     end
   end
-
-  function automatic logic [R_W-1:0] other_time(logic [COUNT_W-1:0] count);
-    logic [R_W-1:0] own;
-    logic [R_W-1:0] whole;
-    logic [COUNT_W-1:0] full_groups;
-    full_groups = count + COUNT_W'(3);
-    full_groups = full_groups >> 2;
-    own = R_W'(form_gtime) * R_W'(full_groups);
-    whole = '0;
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      if (best_cluster == CL_IDX_W'(c)) begin
-        whole = full_time_q[c];
-      end
-    end
-    return whole > own ? whole - own : '0;
-  endfunction
 
   // NEED OPERANDS
   // Time of the cluster if the current type runs in groups of k and the rest in full groups.
@@ -590,42 +627,72 @@ module tj_sched
       need_time_q <= '0;
     end else if (state_q == ST_FORM_NEED) begin
       for (int k = 0; k < NEED_CMPS; k++) begin
-        need_time_q[k] <= (R_W + 2)'(quot_q[k]) * (R_W + 2)'(form_gtime) + (R_W + 2)'(other_time_q);
+        need_time_q[k] <= (R_W + 2)'(quot_q[k]) * (R_W + 2)'(form_gtime_q) + (R_W + 2)'(other_time_q);
       end
     end
   end
 
   // POWER ACCOUNTING
-  // Weights of finished groups are summed into a register and leave the active
-  // power one cycle later. The late release only delays launches.
+  // Weights of finished groups are summed in two registered stages, eight
+  // clusters to a partial sum, and leave the active power the cycle after the
+  // second. The late release only delays launches.
+  logic [RELEASE_PARTS-1:0][RELEASE_PART-1:0][POWER_W-1:0] release_terms;
+  logic [RELEASE_PARTS-1:0][POWER_W-1:0] release_part;
+  logic [RELEASE_PART-1:0][POWER_W-1:0] release_parts;  // a tree of the same shape
   logic [POWER_W-1:0] release_sum;
   logic [POWER_W-1:0] active_next;
 
+  // Pairwise sum of a power-of-two count of terms, so the adders form a tree
+  function automatic logic [POWER_W-1:0] tree_sum(logic [RELEASE_PART-1:0][POWER_W-1:0] terms);
+    logic [RELEASE_PART-1:0][POWER_W-1:0] level;
+    level = terms;
+    for (int width = RELEASE_PART / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   always_comb begin
-    release_sum = '0;
+    release_terms = '0;
     for (int c = 0; c < N_CLUSTERS; c++) begin
       if (cl_done[c] && running_q[c]) begin
-        release_sum = release_sum + POWER_W'(group_weight_q[c]);
+        release_terms[c/RELEASE_PART][c%RELEASE_PART] = POWER_W'(group_weight_q[c]);
       end
+    end
+    for (int p = 0; p < RELEASE_PARTS; p++) begin
+      release_part[p] = tree_sum(release_terms[p]);
     end
   end
 
+  always_comb begin
+    release_parts = '0;
+    for (int p = 0; p < RELEASE_PARTS; p++) begin
+      release_parts[p] = release_part_q[p];
+    end
+    release_sum = tree_sum(release_parts);
+  end
+
+  assign release_pending = release_stage_q != '0;
   assign active_next = active_q + launch_add - release_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      release_q         <= '0;
-      release_pending_q <= 1'b0;
-      active_q          <= '0;
-      peak_q            <= '0;
-      running_q         <= '0;
-      group_weight_q    <= '0;
-      group_lanes_q     <= '0;
-      any_fail_q        <= 1'b0;
+      release_part_q  <= '0;
+      release_stage_q <= '0;
+      release_q       <= '0;
+      active_q        <= '0;
+      peak_q          <= '0;
+      running_q       <= '0;
+      group_weight_q  <= '0;
+      group_lanes_q   <= '0;
+      any_fail_q      <= 1'b0;
     end else begin
-      release_q         <= release_sum;
-      release_pending_q <= release_sum != '0;
-      active_q          <= active_next;
+      release_part_q  <= release_part;
+      release_stage_q <= {release_stage_q[0], (cl_done & running_q) != '0};
+      release_q       <= release_sum;
+      active_q        <= active_next;
       if (ctl.start && !busy_q) begin
         peak_q     <= '0;
         any_fail_q <= 1'b0;
@@ -645,7 +712,7 @@ module tj_sched
         end
         if (launch_pulse[c]) begin
           running_q[c]      <= 1'b1;
-          group_weight_q[c] <= GROUP_W'(form_weight) * GROUP_W'(group_size_q);
+          group_weight_q[c] <= launch_weight_q;
           group_lanes_q[c]  <= lane_valid_q;
         end
       end
@@ -653,65 +720,127 @@ module tj_sched
   end
 
   // PENDING MEMORIES AND ESTIMATES
+  function automatic logic [WT_W-1:0] minus_floor(logic [WT_W-1:0] value, logic [WT_W-1:0] amount);
+    logic [WT_W:0] difference;
+    difference = {1'b0, value} - {1'b0, amount};
+    return difference[WT_W] ? '0 : difference[WT_W-1:0];
+  endfunction
+
+  // Prep addends one cycle ahead of their sums
+  assign prep_issue = state_q == ST_PREP_SUM && index_q != 6'(N_MEMS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prep_add_q   <= 1'b0;
+      prep_work_q  <= '0;
+      prep_time_q  <= '0;
+      quarter_q    <= '0;
+      total_add_q  <= 1'b0;
+      total_work_q <= '0;
+    end else begin
+      prep_add_q <= prep_issue;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        prep_work_q[c] <= '0;
+        prep_time_q[c] <= '0;
+        if (prep_issue && prep_hit[c]) begin
+          prep_work_q[c] <= gwork_q[prep_type[c]];
+          quarter_q[c][prep_type[c]] <= quarter_q[c][prep_type[c]] + 1'b1;
+          if (quarter_q[c][prep_type[c]] == '0) begin
+            prep_time_q[c] <= gtime_q[prep_type[c]];
+          end
+        end
+      end
+
+      total_add_q  <= state_q == ST_PREP_TOTAL && index_q != 6'(N_CLUSTERS);
+      total_work_q <= '0;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (index_q == 6'(c)) begin
+          total_work_q <= work_q[c];
+        end
+      end
+
+      if (ctl.start && !busy_q) begin
+        quarter_q <= '0;
+      end
+    end
+  end
+
+  // Launches and skips leave the estimates one cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q         <= 1'b0;
+      take_launch_q  <= 1'b0;
+      take_cluster_q <= '0;
+      take_drop_q    <= 1'b0;
+      taken_work_q   <= '0;
+    end else begin
+      take_q        <= do_launch || do_skip;
+      take_launch_q <= do_launch;
+      take_drop_q   <= drop_full;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        take_cluster_q[c] <= best_cluster == CL_IDX_W'(c);
+      end
+      unique case (group_size_q)
+        3'd2: taken_work_q <= (E_W + 3)'(form_gwork_q) << 1;
+        3'd3: taken_work_q <= (E_W + 3)'(form_gwork3_q);
+        3'd4: taken_work_q <= (E_W + 3)'(form_gwork_q) << 2;
+        default: taken_work_q <= (E_W + 3)'(form_gwork_q);
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_q      <= '0;
       full_time_q    <= '0;
       work_q         <= '0;
-      quarter_q      <= '0;
       work_total_q   <= '0;
       work_running_q <= '0;
       work_all_q     <= '0;
       cycles_q       <= '0;
     end else begin
-      work_running_q <= (work_running_q > WT_W'(active_q) ? work_running_q - WT_W'(active_q) : '0) +
-          (do_launch ? WT_W'(taken_work) : '0);
+      // The running estimate skips its decrement in the cycle a launch adds
+      // to it, so the two never chain in one cycle. It is one cycle of
+      // active power high per launch.
+      if (take_launch_q) begin
+        work_running_q <= work_running_q + WT_W'(taken_work_q);
+      end else begin
+        work_running_q <= minus_floor(work_running_q, WT_W'(active_q));
+      end
       work_all_q <= work_total_q + work_running_q;
 
       if (busy_q && cycles_q != '1) begin
         cycles_q <= cycles_q + 1'b1;
       end
 
-      if (ctl.start && !busy_q) begin
-        pending_q      <= ctl.enable;
-        full_time_q    <= '0;
-        work_q         <= '0;
-        quarter_q      <= '0;
-        work_total_q   <= '0;
-        work_running_q <= '0;
-        cycles_q       <= '0;
-      end
-
       // Full-group time and work, one memory index per cycle
-      if (state_q == ST_PREP_SUM) begin
+      if (prep_add_q) begin
         for (int c = 0; c < N_CLUSTERS; c++) begin
-          if (prep_hit[c]) begin
-            work_q[c] <= work_q[c] + WC_W'(gwork_q[prep_type[c]]);
-            quarter_q[c][prep_type[c]] <= quarter_q[c][prep_type[c]] + 1'b1;
-            if (quarter_q[c][prep_type[c]] == '0) begin
-              full_time_q[c] <= full_time_q[c] + R_W'(gtime_q[prep_type[c]]);
-            end
-          end
+          work_q[c] <= work_q[c] + WC_W'(prep_work_q[c]);
+          full_time_q[c] <= full_time_q[c] + R_W'(prep_time_q[c]);
         end
       end
 
-      if (state_q == ST_PREP_TOTAL) begin
-        for (int c = 0; c < N_CLUSTERS; c++) begin
-          if (index_q == 6'(c)) begin
-            work_total_q <= work_total_q + WT_W'(work_q[c]);
-          end
-        end
+      if (total_add_q) begin
+        work_total_q <= work_total_q + WT_W'(total_work_q);
       end
 
-      // Launched and skipped memories leave the estimates
+      // Launched and skipped memories
       if (do_launch || do_skip) begin
-        work_total_q <= work_total_q > WT_W'(taken_work) ? work_total_q - WT_W'(taken_work) : '0;
         for (int c = 0; c < N_CLUSTERS; c++) begin
           if (best_cluster == CL_IDX_W'(c)) begin
             pending_q[c] <= pending_q[c] & ~taken;
-            work_q[c] <= work_q[c] > WC_W'(taken_work) ? work_q[c] - WC_W'(taken_work) : '0;
-            if (drop_full) begin
-              full_time_q[c] <= full_time_q[c] > R_W'(form_gtime) ? full_time_q[c] - R_W'(form_gtime) : '0;
+          end
+        end
+      end
+
+      if (take_q) begin
+        work_total_q <= minus_floor(work_total_q, WT_W'(taken_work_q));
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          if (take_cluster_q[c]) begin
+            work_q[c] <= WC_W'(minus_floor(WT_W'(work_q[c]), WT_W'(taken_work_q)));
+            if (take_drop_q) begin
+              full_time_q[c] <= R_W'(minus_floor(WT_W'(full_time_q[c]), WT_W'(form_gtime_q)));
             end
           end
         end
@@ -722,6 +851,15 @@ module tj_sched
         if (abort_mark[c]) begin
           pending_q[c] <= pending_q[c] & (pending_q[c] - 1'b1);
         end
+      end
+
+      if (ctl.start && !busy_q) begin
+        pending_q      <= ctl.enable;
+        full_time_q    <= '0;
+        work_q         <= '0;
+        work_total_q   <= '0;
+        work_running_q <= '0;
+        cycles_q       <= '0;
       end
     end
   end

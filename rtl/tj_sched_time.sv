@@ -33,71 +33,116 @@ module tj_sched_time
   logic        [2:0][SUM_W-1:0] pause_q;
   logic                         done_q;
 
-  // The spare section runs once per spare kind, over Rs rows in the row pass.
+  // Element stage of the totals
+  logic                         elem_valid_q;
+  march_elem_t                  elem_q;
+  logic        [2:0]            elem_in_q;  // inside each selected section
+
+  // Type stage of the group time
+  logic        [TOTAL_W-1:0]    main_time_q;
+  logic        [TOTAL_W-1:0]    spare_time_q;
+  logic        [TOTAL_W-1:0]    fixed_time_q;  // pauses and overhead
+
+  logic                         elem_issue;
+  logic                         type_issue;
+  logic        [ TYPE_W-1:0]    issue_type;
+  logic        [ TYPE_W-1:0]    time_type;
+  logic        [ TYPE_W-1:0]    work_type;
+  logic        [  OPS_W-1:0]    main_ops;
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [TOTAL_W-1:0] group_time(type_entry_t entry);  // geometry fields only
-    logic [TOTAL_W-1:0] total;
-    logic [  OPS_W-1:0] main_ops;
-    main_ops = ops_q[SEC_ARRAY] + ops_q[SEC_VERIFY] + (entry.spare_cols != '0 ? ops_q[SEC_SPARE] : '0);
-    total = TOTAL_W'(main_ops) << entry.addr_bits;
-    if (entry.spare_rows != '0) begin
-      total = total + ((TOTAL_W'(ops_q[SEC_SPARE]) * TOTAL_W'(entry.spare_rows)) << entry.col_bits);
-    end
-    total = total + TOTAL_W'(pause_q[SEC_SPARE]) + TOTAL_W'(pause_q[SEC_ARRAY]) + TOTAL_W'(pause_q[SEC_VERIFY]) +
-        TOTAL_W'(GROUP_OVERHEAD);
-    return total;
-  endfunction
+  type_entry_t                  entry;  // geometry fields only
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [G_W-1:0] saturate_time(logic [TOTAL_W-1:0] value);
     return value > TOTAL_W'({G_W{1'b1}}) ? {G_W{1'b1}} : G_W'(value);
   endfunction
 
+  // The type pass runs three stages: the shifted operation counts, their sum
+  // with the pauses, and the work product.
+  assign elem_issue = state_q == TIME_OPS && index_q != 6'(ELEMENTS);
+  assign type_issue = state_q == TIME_TYPE && index_q < 6'(TYPES);
+  assign issue_type = TYPE_W'(index_q);
+  assign time_type = TYPE_W'(index_q - 6'd1);
+  assign work_type = TYPE_W'(index_q - 6'd2);
+  assign entry = type_table_i[issue_type];
+
+  // The spare section runs once per spare kind, over Rs rows in the row pass.
+  assign main_ops = ops_q[SEC_ARRAY] + ops_q[SEC_VERIFY] + (entry.spare_cols != '0 ? ops_q[SEC_SPARE] : '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= TIME_IDLE;
-      index_q <= '0;
-      ops_q   <= '0;
-      pause_q <= '0;
-      gtime_o <= '0;
-      gwork_o <= '0;
-      done_q  <= 1'b0;
+      state_q      <= TIME_IDLE;
+      index_q      <= '0;
+      ops_q        <= '0;
+      pause_q      <= '0;
+      gtime_o      <= '0;
+      gwork_o      <= '0;
+      done_q       <= 1'b0;
+      elem_valid_q <= 1'b0;
+      elem_q       <= '0;
+      elem_in_q    <= '0;
+      main_time_q  <= '0;
+      spare_time_q <= '0;
+      fixed_time_q <= '0;
     end else begin
-      done_q <= 1'b0;
+      done_q       <= 1'b0;
+      elem_valid_q <= elem_issue;
+
+      // Element selection, then its sums
+      if (elem_issue) begin
+        elem_q <= prog.elem[ELEM_W'(index_q)];
+        for (int s = 0; s < 3; s++) begin
+          elem_in_q[s] <= ELEM_W'(index_q) >= prog.section[s].first && ELEM_W'(index_q) <= prog.section[s].last &&
+              section_sel_i[s];
+        end
+      end
+      if (elem_valid_q) begin
+        for (int s = 0; s < 3; s++) begin
+          if (elem_in_q[s]) begin
+            if (elem_q.pause) begin
+              pause_q[s] <= pause_q[s] + SUM_W'(pause_cycles_of(elem_q));
+            end else begin
+              ops_q[s] <= ops_q[s] + OPS_W'(elem_q.op_count);
+            end
+          end
+        end
+      end
+
+      // Time and work per type
+      if (type_issue) begin
+        main_time_q  <= TOTAL_W'(main_ops) << entry.addr_bits;
+        spare_time_q <= '0;
+        if (entry.spare_rows != '0) begin
+          spare_time_q <= (TOTAL_W'(ops_q[SEC_SPARE]) * TOTAL_W'(entry.spare_rows)) << entry.col_bits;
+        end
+      end
+      if (state_q == TIME_TYPE && index_q == '0) begin
+        fixed_time_q <= TOTAL_W'(pause_q[SEC_SPARE]) + TOTAL_W'(pause_q[SEC_ARRAY]) + TOTAL_W'(pause_q[SEC_VERIFY]) +
+            TOTAL_W'(GROUP_OVERHEAD);
+      end
+      if (state_q == TIME_TYPE && index_q >= 6'd1 && index_q <= 6'(TYPES)) begin
+        gtime_o[time_type] <= saturate_time(main_time_q + spare_time_q + fixed_time_q);
+      end
+      if (state_q == TIME_TYPE && index_q >= 6'd2) begin
+        gwork_o[work_type] <= E_W'(type_table_i[work_type].weight) * E_W'(gtime_o[work_type]);
+      end
+
       unique case (state_q)
         TIME_IDLE: begin
         end
 
-        // Operation and pause totals of the selected sections
+        // One cycle past the last element drains the element stage.
         TIME_OPS: begin
-          for (int s = 0; s < 3; s++) begin
-            if (ELEM_W'(index_q) >= prog.section[s].first && ELEM_W'(index_q) <= prog.section[s].last && section_sel_i[s])
-            begin
-              if (prog.elem[ELEM_W'(index_q)].pause) begin
-                pause_q[s] <= pause_q[s] + SUM_W'(pause_cycles_of(prog.elem[ELEM_W'(index_q)]));
-              end else begin
-                ops_q[s] <= ops_q[s] + OPS_W'(prog.elem[ELEM_W'(index_q)].op_count);
-              end
-            end
-          end
           index_q <= index_q + 1'b1;
-          if (index_q == 6'(ELEMENTS - 1)) begin
+          if (index_q == 6'(ELEMENTS)) begin
             state_q <= TIME_TYPE;
             index_q <= '0;
           end
         end
 
-        // Time and work per type. The work product trails the time by one cycle.
         TIME_TYPE: begin
-          if (index_q < 6'(TYPES)) begin
-            gtime_o[TYPE_W'(index_q)] <= saturate_time(group_time(type_table_i[TYPE_W'(index_q)]));
-          end
-          if (index_q != '0) begin
-            gwork_o[TYPE_W'(index_q-1'b1)] <= E_W'(type_table_i[TYPE_W'(index_q-1'b1)].weight) *
-                E_W'(gtime_o[TYPE_W'(index_q-1'b1)]);
-          end
           index_q <= index_q + 1'b1;
-          if (index_q == 6'(TYPES)) begin
+          if (index_q == 6'(TYPES + 1)) begin
             state_q <= TIME_IDLE;
             done_q  <= 1'b1;
           end
@@ -108,10 +153,11 @@ module tj_sched_time
 
       // A start restarts the estimate from any state.
       if (start_i) begin
-        state_q <= TIME_OPS;
-        index_q <= '0;
-        ops_q   <= '0;
-        pause_q <= '0;
+        state_q      <= TIME_OPS;
+        index_q      <= '0;
+        ops_q        <= '0;
+        pause_q      <= '0;
+        elem_valid_q <= 1'b0;
       end
     end
   end

@@ -94,11 +94,11 @@ module tj_sched_chk
 
   // GROUPS HELD BY THE LINK PORTS
   // A port holds a launched group until its completion, and a completed
-  // group's weight is released one cycle after the completion.
+  // group's weight stays counted for two more cycles while it is released.
   logic [N_CLUSTERS-1:0] outstanding_q;
-  logic [N_CLUSTERS-1:0] releasing_q;
+  logic [N_CLUSTERS-1:0][1:0] releasing_q;
   logic [N_CLUSTERS-1:0][GROUP_W-1:0] held_weight_q;
-  logic [N_CLUSTERS-1:0][GROUP_W-1:0] released_weight_q;
+  logic [N_CLUSTERS-1:0][1:0][GROUP_W-1:0] released_weight_q;
   logic [N_CLUSTERS-1:0][N_MEMS-1:0] enabled_q;
   logic [N_CLUSTERS-1:0][N_MEMS-1:0] launched_q;
   logic [GROUP_W-1:0] launch_weight;
@@ -129,8 +129,10 @@ module tj_sched_chk
       if (outstanding_q[c]) begin
         port_power = port_power + (POWER_W + 6)'(held_weight_q[c]);
       end
-      if (releasing_q[c]) begin
-        port_power = port_power + (POWER_W + 6)'(released_weight_q[c]);
+      for (int s = 0; s < 2; s++) begin
+        if (releasing_q[c][s]) begin
+          port_power = port_power + (POWER_W + 6)'(released_weight_q[c][s]);
+        end
       end
     end
   end
@@ -144,12 +146,13 @@ module tj_sched_chk
       enabled_q <= '0;
       launched_q <= '0;
     end else begin
-      releasing_q <= '0;
       for (int c = 0; c < N_CLUSTERS; c++) begin
+        releasing_q[c] <= {releasing_q[c][0], 1'b0};
+        released_weight_q[c][1] <= released_weight_q[c][0];
         if (cluster_done[c] && outstanding_q[c]) begin
           outstanding_q[c] <= 1'b0;
-          releasing_q[c] <= 1'b1;
-          released_weight_q[c] <= held_weight_q[c];
+          releasing_q[c][0] <= 1'b1;
+          released_weight_q[c][0] <= held_weight_q[c];
         end
         if (launch[c]) begin
           outstanding_q[c] <= 1'b1;
@@ -198,7 +201,7 @@ bind tj_sched tj_sched_chk #(
     .rst_n        (rst_n),
     .active       (active_q),
     .budget       (budget_q),
-    .release_power(release_q),
+    .release_power(release_q + release_sum),
     .launch_power (launch_add),
     .busy         (busy_q),
     .done         (done_q),

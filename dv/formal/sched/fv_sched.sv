@@ -176,11 +176,11 @@ module fv_sched
 
   // GROUPS HELD BY THE LINK PORTS
   // Each port holds a launched group until its completion, and the weight of a
-  // completed group stays counted for one more cycle while it is released.
+  // completed group stays counted for two more cycles while it is released.
   logic [N_CLUSTERS-1:0] outstanding_q;
-  logic [N_CLUSTERS-1:0] releasing_q;
+  logic [N_CLUSTERS-1:0][1:0] releasing_q;
   logic [N_CLUSTERS-1:0][GROUP_W-1:0] held_weight_q;
-  logic [N_CLUSTERS-1:0][GROUP_W-1:0] released_weight_q;
+  logic [N_CLUSTERS-1:0][1:0][GROUP_W-1:0] released_weight_q;
   logic [N_CLUSTERS-1:0][N_MEMS-1:0] enabled_q;
   logic [N_CLUSTERS-1:0][N_MEMS-1:0] launched_q;
   logic [N_CLUSTERS-1:0][GROUP_W-1:0] launch_weight;
@@ -216,8 +216,10 @@ module fv_sched
       if (outstanding_q[c]) begin
         held_sum = held_sum + SUM_W'(held_weight_q[c]);
       end
-      if (releasing_q[c]) begin
-        held_sum = held_sum + SUM_W'(released_weight_q[c]);
+      for (int s = 0; s < 2; s++) begin
+        if (releasing_q[c][s]) begin
+          held_sum = held_sum + SUM_W'(released_weight_q[c][s]);
+        end
       end
     end
   end
@@ -231,12 +233,13 @@ module fv_sched
       enabled_q <= '0;
       launched_q <= '0;
     end else begin
-      releasing_q <= '0;
       for (int c = 0; c < N_CLUSTERS; c++) begin
+        releasing_q[c] <= {releasing_q[c][0], 1'b0};
+        released_weight_q[c][1] <= released_weight_q[c][0];
         if (link_done[c] && outstanding_q[c]) begin
           outstanding_q[c] <= 1'b0;
-          releasing_q[c] <= 1'b1;
-          released_weight_q[c] <= held_weight_q[c];
+          releasing_q[c][0] <= 1'b1;
+          released_weight_q[c][0] <= held_weight_q[c];
         end
         if (launch[c]) begin
           outstanding_q[c] <= 1'b1;
@@ -307,12 +310,15 @@ module fv_sched
   localparam logic [4:0] ST_IDLE = 5'd0;
   localparam logic [4:0] ST_FORM_SAME = 5'd6;
   localparam logic [4:0] ST_FORM_COUNT = 5'd7;
-  localparam logic [4:0] ST_FORM_ISSUE = 5'd10;
-  localparam logic [4:0] ST_FORM_SIZE = 5'd12;
-  localparam logic [4:0] ST_LAUNCH = 5'd13;
-  localparam logic [4:0] ST_ABORT = 5'd14;
+  localparam logic [4:0] ST_FORM_ISSUE = 5'd11;
+  localparam logic [4:0] ST_FORM_SIZE = 5'd13;
+  localparam logic [4:0] ST_LAUNCH = 5'd14;
+  localparam logic [4:0] ST_ABORT = 5'd15;
 
-  logic [POWER_W-1:0] releasing_sum;
+  logic [1:0][POWER_W-1:0] releasing_sum;  // by release stage
+  logic [1:0] releasing_any;
+  logic [WEIGHT_W-1:0] best_weight;
+  logic weights_ok;
   logic [4:0] sched_state;
   logic [N_MEMS-1:0] best_pending;
   logic [N_MEMS-1:0] best_typed;
@@ -386,10 +392,28 @@ module fv_sched
 
   always_comb begin
     releasing_sum = '0;
+    releasing_any = '0;
     for (int c = 0; c < N_CLUSTERS; c++) begin
-      if (releasing_q[c]) begin
-        releasing_sum = releasing_sum + POWER_W'(released_weight_q[c]);
+      for (int s = 0; s < 2; s++) begin
+        if (releasing_q[c][s]) begin
+          releasing_sum[s] = releasing_sum[s] + POWER_W'(released_weight_q[c][s]);
+          releasing_any[s] = 1'b1;
+        end
       end
+    end
+  end
+
+  // Weight multiples registered while a group forms
+  assign best_weight = type_table[u_sched.best_type].weight;
+  always_comb begin
+    weights_ok = u_sched.form_weight_q == best_weight;
+    if (sched_state > ST_FORM_COUNT) begin
+      for (int k = 0; k < LANES; k++) begin
+        weights_ok &= 32'(u_sched.weight_times_q[k]) == 32'(best_weight) * (k + 1);
+      end
+    end
+    if (sched_state == ST_LAUNCH) begin
+      weights_ok &= 32'(u_sched.launch_weight_q) == 32'(best_weight) * 32'(u_sched.group_size_q);
     end
   end
 
@@ -428,8 +452,10 @@ module fv_sched
   always_comb begin
     if (rst_n && !init_q) begin
       h_running : assert (u_sched.running_q == outstanding_q);
-      h_release : assert (u_sched.release_q == releasing_sum);
-      h_release_pending : assert (u_sched.release_pending_q == (releasing_sum != '0));
+      h_release_part : assert (u_sched.release_sum == releasing_sum[0]);
+      h_release : assert (u_sched.release_q == releasing_sum[1]);
+      h_release_pending : assert (u_sched.release_stage_q == releasing_any);
+      h_weights : assert (!forming || weights_ok);
       h_budget : assert (!u_sched.busy_q || u_sched.budget_q == sched_bus.budget);
       h_state_busy :
       assert ((u_sched.busy_q || sched_state inside {ST_IDLE, ST_ABORT}) && (!u_sched.busy_q || sched_state != ST_IDLE) && sched_state <= ST_ABORT);
