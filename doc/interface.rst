@@ -2229,6 +2229,11 @@ the ABORT write completes, and a group launched in that cycle is aborted at
 once. Enabled memories that were never launched are marked ABORTED.
 Memories that finished before the abort keep their verdicts.
 
+Every run ends exactly once, with one rise of STATUS.done and one setting of
+IRQ_STATUS[0], also when the abort meets the natural end of the run. A START
+after an abort works from the time estimates of its own program, whatever
+step the aborted run had reached.
+
 The abort travels to each cluster as DN_ABORT. If the ABORT write completes
 (PREADY high) in cycle t, DN_ABORT is on link_dn_valid of every cluster with
 a running group by cycle t+4 (t+3 unless the group was launched in cycle t).

@@ -151,13 +151,15 @@ module tj_sched_time
         default: state_q <= TIME_IDLE;
       endcase
 
-      // A start restarts the estimate from any state.
+      // A start restarts the estimate from any state. It also drops the done
+      // pulse of an estimate that an aborted run left running.
       if (start_i) begin
         state_q      <= TIME_OPS;
         index_q      <= '0;
         ops_q        <= '0;
         pause_q      <= '0;
         elem_valid_q <= 1'b0;
+        done_q       <= 1'b0;
       end
     end
   end

@@ -83,6 +83,8 @@ module tj_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(launch));
 
   // RUN END AND DIAGNOSIS
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(busy));
   a_done_empty :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> pending == '0 && running == '0 && active == '0);
   a_idle_empty :

@@ -258,6 +258,8 @@ module fv_sched
   logic init_q = 1'b1;
   logic past_rst_n_q;
   logic past_locked_q;
+  logic past_busy_q;
+  logic past_time_start_q;
   logic [POWER_W-1:0] past_budget_q;
   type_entry_t [TYPES-1:0] past_table_q;
 
@@ -265,6 +267,8 @@ module fv_sched
     init_q <= 1'b0;
     past_rst_n_q <= rst_n;
     past_locked_q <= sched_bus.busy || boot_busy || fuse_busy;
+    past_busy_q <= sched_bus.busy;
+    past_time_start_q <= u_sched.u_time.start_i;
     past_budget_q <= sched_bus.budget;
     past_table_q <= type_table;
   end
@@ -281,14 +285,6 @@ module fv_sched
     end
   end
 
-  // A START is not given while the time estimate of an aborted run is still
-  // running. Otherwise the old estimate's done pulse can meet the new START
-  // and let the new run go on with the old estimate, which only the launch
-  // policy reads.
-  always_comb begin
-    assume (!sched_bus.start || (u_sched.u_time.state_q == 2'd0 && !u_sched.u_time.done_q));
-  end
-
   // PROPERTIES
   always_comb begin
     if (rst_n && !init_q) begin
@@ -296,6 +292,8 @@ module fv_sched
       a_power_held : assert (SUM_W'(sched_bus.power) == held_sum);
       a_idle_empty : assert (sched_bus.busy || (outstanding_q == '0 && launch == '0));
       a_done_answered : assert (!sched_bus.done || outstanding_q == '0);
+      a_done_once : assert (!sched_bus.done || (!sched_bus.busy && past_busy_q));
+      a_estimate_own : assert (!u_sched.u_time.done_q || !past_time_start_q);
     end
     if (rst_n && past_rst_n_q && past_locked_q && !init_q) begin
       a_budget_locked : assert (sched_bus.budget == past_budget_q);
@@ -457,8 +455,7 @@ module fv_sched
       h_release_pending : assert (u_sched.release_stage_q == releasing_any);
       h_weights : assert (!forming || weights_ok);
       h_budget : assert (!u_sched.busy_q || u_sched.budget_q == sched_bus.budget);
-      h_state_busy :
-      assert ((u_sched.busy_q || sched_state inside {ST_IDLE, ST_ABORT}) && (!u_sched.busy_q || sched_state != ST_IDLE) && sched_state <= ST_ABORT);
+      h_state_busy : assert (u_sched.busy_q == (sched_state != ST_IDLE) && sched_state <= ST_ABORT);
       h_scan_idle : assert (!pipe_busy || !scan_quiet);
       h_scan_drained : assert (pipe_busy || scan_idle);
       h_best_found : assert (sched_state < ST_FORM_SAME || sched_state > ST_LAUNCH || u_sched.best_found);
