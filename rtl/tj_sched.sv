@@ -92,115 +92,115 @@ module tj_sched
   endfunction
 
   // LAUNCH INTERFACE ARRAY
-  logic        [N_CLUSTERS-1:0]                     cl_idle;
-  logic        [N_CLUSTERS-1:0]                     cl_done;
-  verdict_e    [N_CLUSTERS-1:0][    LANES-1:0]      cl_verdict;
-  logic        [N_CLUSTERS-1:0]                     cl_result_ack;
-  logic        [N_CLUSTERS-1:0]                     cl_result_refused;
-  mem_result_t [N_CLUSTERS-1:0]                     cl_result;
-  logic        [N_CLUSTERS-1:0]                     result_pulse;
-  logic        [N_CLUSTERS-1:0]                     launch_pulse;
-  logic        [N_CLUSTERS-1:0]                     mark_pulse;
-  logic        [N_CLUSTERS-1:0][MEM_IDX_W-1:0]      mark_mem;
-  verdict_e                                         mark_verdict;
-  logic        [     LANES-1:0]                     lane_valid_q;
-  logic        [     LANES-1:0][MEM_IDX_W-1:0]      lane_mem_q;
-  type_entry_t                                      group_entry;
-  logic                                             clear_q;
-  logic        [ MEM_IDX_W-1:0]                     result_mem_q;
+  logic        [   N_CLUSTERS-1:0]                     cl_idle;
+  logic        [   N_CLUSTERS-1:0]                     cl_done;
+  verdict_e    [   N_CLUSTERS-1:0][    LANES-1:0]      cl_verdict;
+  logic        [   N_CLUSTERS-1:0]                     cl_result_ack;
+  logic        [   N_CLUSTERS-1:0]                     cl_result_refused;
+  mem_result_t [   N_CLUSTERS-1:0]                     cl_result;
+  logic        [   N_CLUSTERS-1:0]                     result_pulse;
+  logic        [   N_CLUSTERS-1:0]                     launch_pulse;
+  logic        [   N_CLUSTERS-1:0]                     mark_pulse;
+  logic        [   N_CLUSTERS-1:0][MEM_IDX_W-1:0]      mark_mem;
+  verdict_e                                            mark_verdict;
+  logic        [        LANES-1:0]                     lane_valid_q;
+  logic        [        LANES-1:0][MEM_IDX_W-1:0]      lane_mem_q;
+  type_entry_t                                         group_entry;
+  logic                                                clear_q;
+  logic        [    MEM_IDX_W-1:0]                     result_mem_q;
 
   // RUN STATE
-  state_e                                           state_q;
-  logic                                             busy_q;
-  logic                                             done_q;
-  logic                                             abort_q;
-  logic                                             any_fail_q;
-  phase_sel_t                                       phases_q;
-  logic        [   POWER_W-1:0]                     budget_q;
-  logic        [APB_DATA_W-1:0]                     policy_q;
-  logic        [APB_DATA_W-1:0]                     cycles_q;
-  logic        [N_CLUSTERS-1:0][   N_MEMS-1:0]      pending_q;
-  logic        [N_CLUSTERS-1:0]                     running_q;
-  logic        [N_CLUSTERS-1:0][  GROUP_W-1:0]      group_weight_q;
-  logic        [N_CLUSTERS-1:0][    LANES-1:0]      group_lanes_q;
-  logic        [   POWER_W-1:0]                     active_q;
-  logic        [   POWER_W-1:0]                     peak_q;
-  logic        [   POWER_W-1:0]                     release_q;
-  logic        [RELEASE_PARTS-1:0][POWER_W-1:0]     release_part_q;
-  logic        [           1:0]                     release_stage_q;  // a release in each stage
-  logic                                             release_pending;
-  logic        [           5:0]                     index_q;  // memory or cluster in the prep steps
+  state_e                                              state_q;
+  logic                                                busy_q;
+  logic                                                done_q;
+  logic                                                abort_q;
+  logic                                                any_fail_q;
+  phase_sel_t                                          phases_q;
+  logic        [      POWER_W-1:0]                     budget_q;
+  logic        [   APB_DATA_W-1:0]                     policy_q;
+  logic        [   APB_DATA_W-1:0]                     cycles_q;
+  logic        [   N_CLUSTERS-1:0][   N_MEMS-1:0]      pending_q;
+  logic        [   N_CLUSTERS-1:0]                     running_q;
+  logic        [   N_CLUSTERS-1:0][  GROUP_W-1:0]      group_weight_q;
+  logic        [   N_CLUSTERS-1:0][    LANES-1:0]      group_lanes_q;
+  logic        [      POWER_W-1:0]                     active_q;
+  logic        [      POWER_W-1:0]                     peak_q;
+  logic        [      POWER_W-1:0]                     release_q;
+  logic        [RELEASE_PARTS-1:0][  POWER_W-1:0]      release_part_q;
+  logic        [              1:0]                     release_stage_q;  // a release in each stage
+  logic                                                release_pending;
+  logic        [              5:0]                     index_q;  // memory or cluster in the prep steps
 
   // ESTIMATES
-  logic                                             time_done;
-  logic        [     TYPES-1:0][      G_W-1:0]      gtime_q;
-  logic        [     TYPES-1:0][      E_W-1:0]      gwork_q;
-  logic        [N_CLUSTERS-1:0][      R_W-1:0]      full_time_q;
-  logic        [N_CLUSTERS-1:0][     WC_W-1:0]      work_q;
-  logic        [N_CLUSTERS-1:0][    TYPES-1:0][1:0] quarter_q;  // memories seen per type, modulo four
-  logic        [      WT_W-1:0]                     work_total_q;
-  logic        [      WT_W-1:0]                     work_running_q;
-  logic        [      WT_W-1:0]                     work_all_q;
+  logic                                                time_done;
+  logic        [        TYPES-1:0][      G_W-1:0]      gtime_q;
+  logic        [        TYPES-1:0][      E_W-1:0]      gwork_q;
+  logic        [   N_CLUSTERS-1:0][      R_W-1:0]      full_time_q;
+  logic        [   N_CLUSTERS-1:0][     WC_W-1:0]      work_q;
+  logic        [   N_CLUSTERS-1:0][    TYPES-1:0][1:0] quarter_q;  // memories seen per type, modulo four
+  logic        [         WT_W-1:0]                     work_total_q;
+  logic        [         WT_W-1:0]                     work_running_q;
+  logic        [         WT_W-1:0]                     work_all_q;
 
   // SCAN RESULT
-  logic                                             scan_start;
-  logic                                             scan_done;
-  logic                                             best_found;
-  logic                                             best_skip;
-  logic        [  CL_IDX_W-1:0]                     best_cluster;
-  logic        [ MEM_IDX_W-1:0]                     best_first;
-  logic        [    TYPE_W-1:0]                     best_type;
+  logic                                                scan_start;
+  logic                                                scan_done;
+  logic                                                best_found;
+  logic                                                best_skip;
+  logic        [     CL_IDX_W-1:0]                     best_cluster;
+  logic        [    MEM_IDX_W-1:0]                     best_first;
+  logic        [       TYPE_W-1:0]                     best_type;
 
   // GROUP FORMING
-  logic        [    N_MEMS-1:0]                     same_q;
-  logic        [   COUNT_W-1:0]                     count_q;
-  logic        [     LANES-1:0][MEM_IDX_W-1:0]      member_q;
-  logic        [           3:0][  COUNT_W-1:0]      quot_q;  // groups needed with sizes 1 to 4
-  logic        [       R_W-1:0]                     other_time_q;
-  logic        [       R_W-1:0]                     own_time_q;
-  logic        [   COUNT_W-1:0]                     full_groups;  // groups of four
-  logic        [       R_W-1:0]                     best_full_q;
-  logic        [      WC_W-1:0]                     best_work_q;
-  logic        [  WEIGHT_W-1:0]                     form_weight_q;
-  logic        [       G_W-1:0]                     form_gtime_q;
-  logic        [       E_W-1:0]                     form_gwork_q;
-  logic        [     E_W+1:0]                       form_gwork3_q;
-  logic        [     LANES-1:0][  GROUP_W-1:0]      weight_times_q;  // weight times 1 to 4
-  logic        [   GROUP_W-1:0]                     launch_weight_q;
-  logic        [           2:0]                     fit_size_q;
-  logic        [ NEED_CMPS-1:0][      R_W+1:0]      need_time_q;
-  logic        [ FORM_CMPS-1:0]                     form_le;
-  logic        [ FORM_CMPS-1:0]                     form_valid;
-  logic        [           2:0]                     group_size_q;
-  logic        [           2:0]                     share_size;
-  logic        [           2:0]                     need_size;
-  logic        [           2:0]                     size_pick;
-  logic        [    N_MEMS-1:0]                     taken;
-  logic                                             drop_full;
-  logic        [   POWER_W-1:0]                     launch_add;
-  logic                                             do_launch;
-  logic                                             do_skip;
-  logic                                             run_end;
-  logic        [N_CLUSTERS-1:0]                     abort_mark;
-  logic        [    N_MEMS-1:0]                     same_next;
+  logic        [       N_MEMS-1:0]                     same_q;
+  logic        [      COUNT_W-1:0]                     count_q;
+  logic        [        LANES-1:0][MEM_IDX_W-1:0]      member_q;
+  logic        [              3:0][  COUNT_W-1:0]      quot_q;  // groups needed with sizes 1 to 4
+  logic        [          R_W-1:0]                     other_time_q;
+  logic        [          R_W-1:0]                     own_time_q;
+  logic        [      COUNT_W-1:0]                     full_groups;  // groups of four
+  logic        [          R_W-1:0]                     best_full_q;
+  logic        [         WC_W-1:0]                     best_work_q;
+  logic        [     WEIGHT_W-1:0]                     form_weight_q;
+  logic        [          G_W-1:0]                     form_gtime_q;
+  logic        [          E_W-1:0]                     form_gwork_q;
+  logic        [          E_W+1:0]                     form_gwork3_q;
+  logic        [        LANES-1:0][  GROUP_W-1:0]      weight_times_q;  // weight times 1 to 4
+  logic        [      GROUP_W-1:0]                     launch_weight_q;
+  logic        [              2:0]                     fit_size_q;
+  logic        [    NEED_CMPS-1:0][      R_W+1:0]      need_time_q;
+  logic        [    FORM_CMPS-1:0]                     form_le;
+  logic        [    FORM_CMPS-1:0]                     form_valid;
+  logic        [              2:0]                     group_size_q;
+  logic        [              2:0]                     share_size;
+  logic        [              2:0]                     need_size;
+  logic        [              2:0]                     size_pick;
+  logic        [       N_MEMS-1:0]                     taken;
+  logic                                                drop_full;
+  logic        [      POWER_W-1:0]                     launch_add;
+  logic                                                do_launch;
+  logic                                                do_skip;
+  logic                                                run_end;
+  logic        [   N_CLUSTERS-1:0]                     abort_mark;
+  logic        [       N_MEMS-1:0]                     same_next;
 
   // DEFERRED ESTIMATE UPDATE
-  logic                                             take_q;  // launch or skip of the last cycle
-  logic                                             take_launch_q;
-  logic        [N_CLUSTERS-1:0]                     take_cluster_q;
-  logic                                             take_drop_q;
-  logic        [       E_W+2:0]                     taken_work_q;
+  logic                                                take_q;  // launch or skip of the last cycle
+  logic                                                take_launch_q;
+  logic        [   N_CLUSTERS-1:0]                     take_cluster_q;
+  logic                                                take_drop_q;
+  logic        [          E_W+2:0]                     taken_work_q;
 
   // PREP LOOKUP
-  logic        [ MEM_IDX_W-1:0]                     prep_index;
-  logic        [N_CLUSTERS-1:0]                     prep_hit;
-  logic        [N_CLUSTERS-1:0][   TYPE_W-1:0]      prep_type;
-  logic                                             prep_issue;
-  logic                                             prep_add_q;
-  logic        [N_CLUSTERS-1:0][      E_W-1:0]      prep_work_q;
-  logic        [N_CLUSTERS-1:0][      G_W-1:0]      prep_time_q;
-  logic                                             total_add_q;
-  logic        [      WC_W-1:0]                     total_work_q;
+  logic        [    MEM_IDX_W-1:0]                     prep_index;
+  logic        [   N_CLUSTERS-1:0]                     prep_hit;
+  logic        [   N_CLUSTERS-1:0][   TYPE_W-1:0]      prep_type;
+  logic                                                prep_issue;
+  logic                                                prep_add_q;
+  logic        [   N_CLUSTERS-1:0][      E_W-1:0]      prep_work_q;
+  logic        [   N_CLUSTERS-1:0][      G_W-1:0]      prep_time_q;
+  logic                                                total_add_q;
+  logic        [         WC_W-1:0]                     total_work_q;
 
   // GROUP TIME PER TYPE
   tj_sched_time #(

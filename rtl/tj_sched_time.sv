@@ -27,30 +27,30 @@ module tj_sched_time
     TIME_TYPE
   } time_state_e;
 
-  time_state_e                  state_q;
-  logic        [5:0]            index_q;
-  logic        [2:0][OPS_W-1:0] ops_q;  // per section
-  logic        [2:0][SUM_W-1:0] pause_q;
-  logic                         done_q;
+  time_state_e                          state_q;
+  logic        [        5:0]            index_q;
+  logic        [        2:0][OPS_W-1:0] ops_q;  // per section
+  logic        [        2:0][SUM_W-1:0] pause_q;
+  logic                                 done_q;
 
   // Element stage of the totals
-  logic                         elem_valid_q;
-  march_elem_t                  elem_q;
-  logic        [2:0]            elem_in_q;  // inside each selected section
+  logic                                 elem_valid_q;
+  march_elem_t                          elem_q;
+  logic        [        2:0]            elem_in_q;  // inside each selected section
 
   // Type stage of the group time
-  logic        [TOTAL_W-1:0]    main_time_q;
-  logic        [TOTAL_W-1:0]    spare_time_q;
-  logic        [TOTAL_W-1:0]    fixed_time_q;  // pauses and overhead
+  logic        [TOTAL_W-1:0]            main_time_q;
+  logic        [TOTAL_W-1:0]            spare_time_q;
+  logic        [TOTAL_W-1:0]            fixed_time_q;  // pauses and overhead
 
-  logic                         elem_issue;
-  logic                         type_issue;
-  logic        [ TYPE_W-1:0]    issue_type;
-  logic        [ TYPE_W-1:0]    time_type;
-  logic        [ TYPE_W-1:0]    work_type;
-  logic        [  OPS_W-1:0]    main_ops;
+  logic                                 elem_issue;
+  logic                                 type_issue;
+  logic        [ TYPE_W-1:0]            issue_type;
+  logic        [ TYPE_W-1:0]            time_type;
+  logic        [ TYPE_W-1:0]            work_type;
+  logic        [  OPS_W-1:0]            main_ops;
   /* verilator lint_off UNUSEDSIGNAL */
-  type_entry_t                  entry;  // geometry fields only
+  type_entry_t                          entry;  // geometry fields only
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [G_W-1:0] saturate_time(logic [TOTAL_W-1:0] value);
