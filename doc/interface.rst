@@ -2509,12 +2509,16 @@ before the reset, and it is never performed after it. After a clk reset the
 clk side of each crossing shows a recovery code to the tck side and accepts
 no TAP request until the tck side has dropped its pending request and
 mirrored the code back three times, which takes about 12 tck cycles once tck
-runs. A TAP write that was in
-flight when clk was reset is therefore never replayed into the fresh
-registers. An access started while clk is in reset or recovering waits and is
-performed once, after the recovery. A REGACC access and an APB access to one
-register have the outcome of their order of service (see `Requests that
-meet`_).
+runs. A TAP write that was in flight when clk was reset is therefore never
+replayed into the fresh registers.
+
+The tck side learns of a clk reset from the recovery code, at the latest on
+the third rising edge of tck after the first clk edge of the reset. An
+access started before that edge counts as in flight. If it has not yet reached the clk domain it is
+reported as cut off (DONE, ERROR and LOST set) at that edge. An access
+started on that edge or later waits and is performed once, after the
+recovery. A REGACC access and an APB access to one register have the outcome
+of their order of service (see `Requests that meet`_).
 
 NETWORK
 ~~~~~~~

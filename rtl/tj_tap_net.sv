@@ -80,11 +80,13 @@ module tj_tap_net
   snapshot_t                              snapshot;
   snapshot_t                              snapshot_now;
   logic                                   resp_match;
+  logic                                   req_src_peer_rst;
+  logic                                   clk_reset_q;  // clk reset already seen by the request crossing
+  logic                                   clk_reset_new;
 
   // verilator lint_off UNUSEDSIGNAL
   // Status outputs of the crossings that this side does not need
   logic                                   req_src_done;
-  logic                                   req_src_peer_rst;
   logic                                   req_dst_peer_rst;
   logic                                   resp_src_done;
   logic                                   resp_src_drop;
@@ -145,6 +147,20 @@ module tj_tap_net
     request.mask  = pending_mask_q;
   end
 
+  // A clk reset reaches this side as the crossing's peer reset flag, at the
+  // latest on the third tck edge after it. Writes taken before then belong to the
+  // registers that the reset has cleared, so they are dropped and never made
+  // after it, and the copy counts as stale until a new one arrives.
+  assign clk_reset_new = req_src_peer_rst && !clk_reset_q;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      clk_reset_q <= 1'b0;
+    end else begin
+      clk_reset_q <= req_src_peer_rst;
+    end
+  end
+
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       sib_q          <= '0;
@@ -169,7 +185,7 @@ module tj_tap_net
         in_flight_q   <= pending_q;
         pending_q     <= written;
       end else begin
-        pending_q <= pending_q | written;
+        pending_q <= clk_reset_new ? written : pending_q | written;
         if (resp_match) begin
           outstanding_q <= 1'b0;
           in_flight_q   <= '0;
@@ -177,6 +193,9 @@ module tj_tap_net
         end else if (outstanding_q && req_src_drop) begin
           outstanding_q <= 1'b0;
           in_flight_q   <= '0;
+          snapshot_ok_q <= 1'b0;
+        end
+        if (clk_reset_new) begin
           snapshot_ok_q <= 1'b0;
         end
       end

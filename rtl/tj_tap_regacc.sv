@@ -79,11 +79,13 @@ module tj_tap_regacc
   logic                        resp_dst_valid;
   response_t                   resp_dst_data;
   logic                        resp_match;
+  logic                        req_src_peer_rst;
+  logic                        clk_reset_q;  // clk reset already seen by the request crossing
+  logic                        clk_reset_new;
 
   // verilator lint_off UNUSEDSIGNAL
   // Status outputs of the crossings that this side does not need
   logic                        req_src_done;
-  logic                        req_src_peer_rst;
   logic                        req_dst_peer_rst;
   logic                        resp_src_done;
   logic                        resp_src_drop;
@@ -119,6 +121,19 @@ module tj_tap_regacc
   // The answer is taken only under the tag of the outstanding access, so an
   // answer that outlived a TAP reset or a lost access is never reported.
   assign resp_match = resp_dst_valid && outstanding_q && resp_dst_data.tag == tag_q;
+
+  // A clk reset reaches this side as the crossing's peer reset flag, at the
+  // latest on the third tck edge after it. An access still staged then was started
+  // before the reset, so it is reported lost rather than made afterwards.
+  assign clk_reset_new = req_src_peer_rst && !clk_reset_q;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      clk_reset_q <= 1'b0;
+    end else begin
+      clk_reset_q <= req_src_peer_rst;
+    end
+  end
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -173,6 +188,11 @@ module tj_tap_regacc
         done_q        <= 1'b1;
         error_q       <= 1'b1;
         lost_q        <= 1'b1;
+      end else if (staged_q && clk_reset_new) begin
+        staged_q <= 1'b0;
+        done_q   <= 1'b1;
+        error_q  <= 1'b1;
+        lost_q   <= 1'b1;
       end
     end
   end

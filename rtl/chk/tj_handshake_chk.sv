@@ -36,24 +36,35 @@ module tj_handshake_chk #(
 
   localparam logic [1:0] CODE_READY = 2'b10;
   localparam logic [1:0] LATE_EDGES = 2'd2;  // destination edges that may still see a reset source's request
-  localparam logic [5:0] PROGRESS_CYCLES = 6'd40;  // cycles of either clock from a request to its presentation
+  localparam logic [2:0] PRESENT_CYCLES = 3'd3;  // destination cycles from acceptance to presentation
 
   // RESET TRACKING
   // On an asynchronous side, reset_seen stays set from a reset until the next
   // clock edge, so a property that spans a reset between two edges is not
-  // judged.
+  // judged. A side is steady at an edge when no reset acted since the edge
+  // before, so a change over that cycle was made by the logic and not by a
+  // reset of one cycle.
   logic src_reset_seen;
   logic src_off;
+  logic src_steady;
   logic dst_reset_seen;
   logic dst_off;
+  logic dst_steady;
 
   if (SRC_ASYNC_RESET) begin : g_src_async
     always_ff @(posedge src_clk or negedge src_rst_n) begin
       if (!src_rst_n) src_reset_seen <= 1'b1;
       else src_reset_seen <= 1'b0;
     end
+
+    assign src_steady = !src_reset_seen;
   end else begin : g_src_sync
+    logic src_rst_q;
+
+    always_ff @(posedge src_clk) src_rst_q <= src_rst_n;
+
     assign src_reset_seen = 1'b0;
+    assign src_steady = src_rst_q;
   end
 
   if (DST_ASYNC_RESET) begin : g_dst_async
@@ -61,8 +72,15 @@ module tj_handshake_chk #(
       if (!dst_rst_n) dst_reset_seen <= 1'b1;
       else dst_reset_seen <= 1'b0;
     end
+
+    assign dst_steady = !dst_reset_seen;
   end else begin : g_dst_sync
+    logic dst_rst_q;
+
+    always_ff @(posedge dst_clk) dst_rst_q <= dst_rst_n;
+
     assign dst_reset_seen = 1'b0;
+    assign dst_steady = dst_rst_q;
   end
 
   assign src_off = !src_rst_n || src_reset_seen;
@@ -82,23 +100,50 @@ module tj_handshake_chk #(
   logic [5:0] epoch_q = '0;
   logic [5:0] epoch_seen_q = '0;
   logic [1:0] late_q = 2'd3;
-  logic [5:0] wait_q = '0;
-  logic [5:0] src_wait_q = '0;
-  logic waiting;
+  logic [5:0] dst_epoch_q = '0;
+  logic [5:0] dst_epoch_first_q = '0;  // destination epoch at the last two source edges
+  logic [5:0] dst_epoch_second_q = '0;
+  logic [5:0] word_dst_epoch_q = '0;
+  logic word_toggle_q = 1'b0;  // flips at each acceptance
+  logic presented_toggle_q = 1'b0;  // follows word_toggle_q once the word is presented or void
+  logic [2:0] wait_q = '0;
   logic dst_valid_was_q = 1'b0;
   // verilator lint_on PROCASSINIT
   logic deliver;
   logic present;
+  logic word_void;
+  logic waiting;
 
-  assign deliver    = dst_valid_o && dst_ready_i;
-  assign present    = dst_valid_o && !dst_valid_was_q;
-  assign taken      = delivered_q - base_q;
-  assign waiting    = !dst_valid_o && (src_valid_i || src_req_q);
+  assign deliver   = dst_valid_o && dst_ready_i;
+  assign present   = dst_valid_o && !dst_valid_was_q;
+  assign taken     = delivered_q - base_q;
 
-  // A word waits too long only once both clocks have run PROGRESS_CYCLES.
+  // A word must be presented within PRESENT_CYCLES destination cycles of its
+  // acceptance unless its source is reset or the destination is reset after
+  // the second source edge before the acceptance. A destination reset that
+  // late has not yet reached the source's synchronizer, so the word is
+  // accepted and then dropped.
+  assign word_void = !word_live_q || word_dst_epoch_q != dst_epoch_q;
+  assign waiting   = word_toggle_q != presented_toggle_q && !word_void && !dst_off && !dst_valid_o;
+
   always @(posedge src_clk) begin
-    if (!waiting || epoch_q != epoch_seen_q) src_wait_q <= '0;
-    else if (src_wait_q != '1) src_wait_q <= src_wait_q + 6'd1;
+    dst_epoch_first_q  <= dst_epoch_q;
+    dst_epoch_second_q <= dst_epoch_first_q;
+    if (src_accept && !src_off) begin
+      word_toggle_q    <= !word_toggle_q;
+      word_dst_epoch_q <= dst_epoch_second_q;
+    end
+  end
+
+  if (DST_ASYNC_RESET) begin : g_dst_records_async
+    always @(negedge dst_rst_n) dst_epoch_q <= dst_epoch_q + 6'd1;
+  end else begin : g_dst_records_sync
+    logic dst_in_reset_q;
+
+    always @(posedge dst_clk) begin
+      dst_in_reset_q <= !dst_rst_n;
+      if (!dst_rst_n && !dst_in_reset_q) dst_epoch_q <= dst_epoch_q + 6'd1;
+    end
   end
 
   if (SRC_ASYNC_RESET) begin : g_src_records_async
@@ -137,16 +182,14 @@ module tj_handshake_chk #(
     if (deliver) delivered_q <= delivered_q + 3'd1;
     if (epoch_q != epoch_seen_q) late_q <= 2'd1;
     else if (late_q != 2'd3) late_q <= late_q + 2'd1;
-    if (epoch_q != epoch_seen_q || !waiting) begin
-      wait_q <= '0;
-    end else if (wait_q != '1) begin
-      wait_q <= wait_q + 6'd1;
-    end
+    if (dst_valid_o || word_void) presented_toggle_q <= word_toggle_q;
+    if (!waiting) wait_q <= '0;
+    else if (wait_q != '1) wait_q <= wait_q + 3'd1;
   end
 
   // SOURCE SIDE
   src_accept_starts_request :
-  assert property (@(posedge src_clk) disable iff (src_off) src_valid_i && src_ready_o |=> src_req_q)
+  assert property (@(posedge src_clk) disable iff (src_off) src_valid_i && src_ready_o |=> !src_steady || src_req_q)
   else $error("tj_handshake_chk: accepted word without a request");
 
   src_ready_only_when_idle :
@@ -155,7 +198,8 @@ module tj_handshake_chk #(
   else $error("tj_handshake_chk: source ready with a request pending or a side recovering");
 
   src_request_held :
-  assert property (@(posedge src_clk) disable iff (src_off) src_req_q && !src_ack && !src_peer_recovering |=> src_req_q)
+  assert property (@(posedge src_clk) disable iff (src_off) src_req_q && !src_ack && !src_peer_recovering |=> !src_steady ||
+      src_req_q)
   else $error("tj_handshake_chk: request withdrawn without acknowledge or destination reset");
 
   src_data_stable :
@@ -167,16 +211,20 @@ module tj_handshake_chk #(
   else $error("tj_handshake_chk: word both taken and dropped");
 
   src_code_on_mirror :
-  assert property (@(posedge src_clk) disable iff (src_off) !$stable(src_code_q) |-> $past(src_peer_mirror == src_code_q))
+  assert property (@(posedge src_clk) disable iff (src_off) src_steady && !$stable(
+      src_code_q
+  ) |-> $past(
+      src_peer_mirror == src_code_q
+  ))
   else $error("tj_handshake_chk: source recovery stepped without its code mirrored back");
 
   src_mirror_when_clear :
-  assert property (@(posedge src_clk) disable iff (src_off) !$stable(src_mirror_q) |-> !$past(src_req_q))
+  assert property (@(posedge src_clk) disable iff (src_off) src_steady && !$stable(src_mirror_q) |-> !$past(src_req_q))
   else $error("tj_handshake_chk: source mirrored a code with a request pending");
 
   // DESTINATION SIDE
   dst_valid_held :
-  assert property (@(posedge dst_clk) disable iff (dst_off) dst_valid_o && !dst_ready_i |=> dst_valid_o && $stable(
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_valid_o && !dst_ready_i |=> !dst_steady || dst_valid_o && $stable(
       dst_data_o
   ))
   else $error("tj_handshake_chk: destination word withdrawn or changed before it was taken");
@@ -191,18 +239,28 @@ module tj_handshake_chk #(
   else $error("tj_handshake_chk: word captured during reset recovery");
 
   dst_code_on_mirror :
-  assert property (@(posedge dst_clk) disable iff (dst_off) !$stable(dst_code_q) |-> $past(dst_peer_mirror == dst_code_q))
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_steady && !$stable(
+      dst_code_q
+  ) |-> $past(
+      dst_peer_mirror == dst_code_q
+  ))
   else $error("tj_handshake_chk: destination recovery stepped without its code mirrored back");
 
   dst_mirror_when_clear :
-  assert property (@(posedge dst_clk) disable iff (dst_off) !$stable(dst_mirror_q) |-> $past(
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_steady && !$stable(
+      dst_mirror_q
+  ) |-> $past(
       !dst_req && !dst_ack_q && !dst_valid_q
   ))
   else $error("tj_handshake_chk: destination mirrored a code with a word in flight");
 
   // The word seen by the destination never moves while its request is up.
   dst_sees_stable_word :
-  assert property (@(posedge dst_clk) disable iff (dst_off) dst_req && $past(dst_req) |-> $stable(src_data_q))
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_steady && dst_code_q == CODE_READY && dst_req && $past(
+      dst_req
+  ) |-> $stable(
+      src_data_q
+  ))
   else $error("tj_handshake_chk: source word changed while the destination sees the request");
 
   // WORDS
@@ -224,9 +282,9 @@ module tj_handshake_chk #(
   assert property (@(posedge src_clk) disable iff (src_off) src_done_o |-> word_valid_q && taken == 3'd1)
   else $error("tj_handshake_chk: done reported for a word not delivered");
 
-  word_progress :
-  assert property (@(posedge dst_clk) disable iff (dst_off) wait_q < PROGRESS_CYCLES || src_wait_q < PROGRESS_CYCLES)
-  else $error("tj_handshake_chk: word not presented within the progress bound");
+  word_presented_in_time :
+  assert property (@(posedge dst_clk) wait_q <= PRESENT_CYCLES)
+  else $error("tj_handshake_chk: accepted word not presented within %0d destination cycles", PRESENT_CYCLES);
 
 endmodule
 
