@@ -424,12 +424,25 @@ The job chainmux proves this unboundedly (depth 4, smtbmc yices) in about
 Handshake
 ---------
 
-The harness (``fv_handshake``) runs tj_handshake with 4-bit data, hold
-counts of 10 and two clocks on a global step (``multiclock on``). Each clock
-toggles at least every second step, so the periods are 2 to 4 steps and the
-hold counts cover three cycles of the other clock and three of its own. The
-source notes each word it hands over and how many words the destination had
-taken by then, so every delivery is matched to one word.
+Instance
+~~~~~~~~
+
+The harness (``fv_handshake``) runs tj_handshake with 4-bit data and two
+clocks on a global step (``multiclock on``). Both sides are in reset for the
+first edge of each clock, and with RESETS either side may be reset again at
+any step, synchronously or, where the task says so, asynchronously. With
+FREE_CLOCKS either clock may stop or run at any ratio. Without it each clock
+toggles at least every second step, so both periods are 2 to 4 steps (fair
+clocks). The source notes each word it hands over and how many words the
+destination had taken by then, so every delivery is matched to one word.
+
+The recovery code moves one step per round trip, and a round trip takes a
+different number of cycles on each side, so the harness counts rounds. A
+round ends at a destination edge that follows at least one source edge since
+the previous destination edge. Every round holds an edge of each clock.
+
+Properties
+~~~~~~~~~~
 
 ==================== ========================================================
 Property             Rule
@@ -439,33 +452,92 @@ a_deliver_accepted   a delivery belongs to the latest word handed over
 a_deliver_data       the delivered data is that word
 a_done_delivered     src_done follows the delivery of that word
 a_ready_in_reset     the source is not ready while it is in reset
+a_valid_in_reset     the destination presents nothing while it is in reset
+a_present_live       a word is presented only while its source has not been
+                     reset since, or within 2 destination edges of that reset
+a_present_in_time    an accepted word is presented within 3 destination
+                     cycles, unless its source is reset or the destination
+                     is reset after the second source edge before acceptance
+a_step_in_time       a recovering side steps its code within 6 rounds of its
+                     last step or of the end of the resets
+a_notice_in_time     once both codes are ready, both sides see the other as
+                     ready within 3 rounds
+a_ready_in_time      after a delivery the source is ready again within 8
+                     rounds
 ==================== ========================================================
 
-===================== ====== ============ ====== ====================== ====== ======
-Job                   Mode   Engine       Depth  Resets after the start Status Time
-===================== ====== ============ ====== ====================== ====== ======
-handshake_run         bmc    abc bmc3     80     none                   PASS   35 s
-handshake_cover       cover  smtbmc yices 60     none                   PASS   12 s
-handshake_reset_sync  bmc    abc bmc3     80     either side            FAIL   5 s
-handshake_reset_async bmc    abc bmc3     80     either side, source    FAIL   50 s
-                                                 reset asynchronous
-===================== ====== ============ ====== ====================== ====== ======
+Rounds in which the destination presents a word do not count towards
+a_step_in_time and a_notice_in_time, because the destination mirrors nothing
+until its user takes the word. A reset of either side clears every count.
+The last three properties assume fair clocks and are checked only without
+FREE_CLOCKS. a_present_in_time holds for any clocks, because the request
+needs two destination edges to cross and the capture one more.
 
-The depth is in global steps. The first word completes at step 49, so the
-bounded runs cover the reset recovery, one whole transfer and the start of
-the next. The concurrent forms run in unit_formal, which also runs the
-existing tj_handshake_chk.
+The three recovery steps and the notice give the bound the crossing owes
+after a reset: at most 3 x 6 + 3 = 21 rounds from the end of the later reset
+until both sides are ready, with the destination idle. At 50 MHz tck and
+400 MHz clk a round is one tck cycle.
 
-Two failures are open:
+Covers show a word completed, a word delivered after resets, and each bound
+reached exactly: a word presented on the third destination cycle (step 44), a
+step that waits 5 rounds (step 15) and a notice that waits 2 rounds (step
+38).
 
-- With a synchronous source reset, src_ready_o stays high in the cycle that
-  rst_n is low, because the state only resets at the clock edge, and a word
-  offered then is taken into the data register (a_ready_in_reset, step 35).
-- With an asynchronous source reset, a destination reset pulse during an
-  accept lets the destination capture that request after its recovery while
-  the source, seeing the reset flag late, drops the request and hands over a
-  new word. The old word is then delivered after the new one was handed over
-  (a_deliver_data, step 61).
+Results
+~~~~~~~
 
-Not proved: transfers past the depth above, and progress (a word is taken
-within a bound).
+========================= ===== ============ ===== ============ ======== ======
+Task                      Mode  Engine       Depth Clocks and   Status   CPU
+                                                   resets
+========================= ===== ============ ===== ============ ======== ======
+handshake_reset_sync      bmc   abc bmc3     56    free, sync   PASS     23 s
+handshake_reset_async     bmc   abc bmc3     56    free, source PASS     27 s
+                                                   async
+handshake_reset_dst_async bmc   abc bmc3     56    free,        PASS     33 s
+                                                   destination
+                                                   async
+handshake_progress        bmc   abc bmc3     32    fair, sync   PASS     191 s
+handshake_cover           cover smtbmc yices 52    fair, sync   PASS     41 s
+========================= ===== ============ ===== ============ ======== ======
+
+The depth is in global steps. The handshake tasks take 315 CPU seconds
+together, measured on a loaded machine, elaboration included. The cover
+task presents its first word at step 44 and delivers a word after resets at
+step 44, so the reset tasks cover the recovery from the first reset, a word,
+and resets of either side around its transfer. Past depth 56 the reset tasks
+grow quickly (149 CPU seconds for handshake_reset_sync at depth 64).
+
+handshake_progress is bounded well short of the bounds it checks. At depth
+32 it covers the first steps of the recovery from the first reset, where
+c_step_slowest is reached. It reaches no notice and no delivery, so
+a_notice_in_time and a_ready_in_time are not exercised in that task. The
+bounds of 6, 3 and 8 rounds come from these runs:
+
+- bmc finds a trace with a step bound of 5 (step 15) and with a notice bound
+  of 2 (step 38). With a ready bound of 8 and resets it passes to depth 48.
+- A step bound of 6 passed to depth 38 before the run was stopped, and a
+  notice bound of 3 passed to depth 48.
+- The unit bench unit_formal runs the same harness at a clock ratio of 7 to
+  3 with resets on both sides. With a ready bound of 7 it fails on every seed
+  tried (4 to 10), and with 8 it passes on seeds 4 to 18.
+
+We checked that the progress properties can fail. With the recovery code
+held at its second step, handshake_progress fails on a_step_in_time at step
+27, and unit_formal fails on s_step_in_time. With the destination
+acknowledge never released, unit_formal fails on s_ready_in_time. The
+formal tasks do not reach that case at their depths.
+
+The concurrent forms run in unit_formal, which also runs tj_handshake_chk.
+That checker holds every word to the 3-cycle presentation bound in the TAP
+tests at the top level.
+
+Not proved
+~~~~~~~~~~
+
+- Transfers and resets past the depths above.
+- a_notice_in_time and a_ready_in_time in formal, and a_step_in_time for a
+  reset of one side after the first recovery. The unit bench checks them.
+- A word may still be presented on the first 2 destination edges after its
+  source is reset, because the request is already in the synchronizer. That
+  word was handed over before the reset, and the specification lets it
+  complete.

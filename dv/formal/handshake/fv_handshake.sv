@@ -16,7 +16,12 @@ module fv_handshake #(
 );
 
   localparam int LATE_EDGES = 2;  // destination edges that may still see a reset source's request
-  localparam int PROGRESS_CYCLES = 40;  // destination cycles from a request to its delivery
+  localparam int PRESENT_CYCLES = 3;  // destination cycles from acceptance to presentation
+  localparam int STEP_ROUNDS = 6;  // rounds a recovery step may take
+  localparam int NOTICE_ROUNDS = 3;  // rounds until both sides see the other ready
+  localparam int READY_ROUNDS = 8;  // rounds from a delivery until the source is ready
+
+  localparam logic [1:0] CODE_READY = 2'b10;
 
   logic src_ready;
   logic src_done;
@@ -61,12 +66,6 @@ module fv_handshake #(
   logic [2:0] delivered_q;
   logic [2:0] taken;
   logic dst_valid_q;
-  logic [5:0] epoch_q;  // source resets, counted past the depth of any run
-  logic [5:0] epoch_seen_q;
-  logic src_in_reset_q;
-  logic [1:0] late_q;  // destination edges since the last source reset, saturating
-  logic [5:0] wait_q;  // destination cycles a word waits to be presented
-  logic pending;
 
   assign accept  = src_valid && src_ready && src_rst_n;
   assign deliver = dst_valid && dst_ready && dst_rst_n;
@@ -97,12 +96,23 @@ module fv_handshake #(
   end
 
   // RESET RECORDS
-  // A source reset kills the word in flight. Destination edges are counted
-  // from the first one after the reset, which is the first that can sample
-  // the request low.
+  // Each side counts its resets in an epoch. A source reset kills the word
+  // in flight. Destination edges are counted from the first one after a
+  // source reset, which is the first that can sample the request low.
+  logic [3:0] epoch_q;  // source resets, wrapping
+  logic [3:0] epoch_seen_q;
+  logic [3:0] dst_epoch_q;
+  logic [3:0] dst_epoch_seen_q;
+  logic reset_since;  // a reset since the previous destination edge
+  logic [1:0] late_q;  // destination edges since the last source reset, saturating
+  logic src_held;  // source state held in reset
+  logic dst_held;
+
   if (SRC_ASYNC_RESET) begin : g_src_async
+    assign src_held = !src_rst_n;
+
     always_ff @(negedge src_rst_n) begin
-      epoch_q <= epoch_q + 6'd1;
+      epoch_q <= epoch_q + 4'd1;
     end
 
     always_ff @(posedge src_clk or negedge src_rst_n) begin
@@ -113,10 +123,16 @@ module fv_handshake #(
       end
     end
   end else begin : g_src_sync
+    logic src_in_reset_q;
+
+    // A synchronous reset holds the state from the edge that samples it low
+    // to the edge that samples it high.
+    assign src_held = !src_rst_n || src_in_reset_q;
+
     always_ff @(posedge src_clk) begin
       src_in_reset_q <= !src_rst_n;
       if (!src_rst_n) begin
-        if (!src_in_reset_q) epoch_q <= epoch_q + 6'd1;
+        if (!src_in_reset_q) epoch_q <= epoch_q + 4'd1;
         word_live_q <= 1'b0;
       end else if (accept) begin
         word_live_q <= 1'b1;
@@ -124,28 +140,175 @@ module fv_handshake #(
     end
   end
 
-  // PROGRESS
-  // A word offered or in flight must be presented within PROGRESS_CYCLES
-  // destination cycles unless a side is reset meanwhile.
-  assign pending = (src_valid || u_handshake.src_req_q) && !dst_valid;
+  if (DST_ASYNC_RESET) begin : g_dst_async
+    assign dst_held = !dst_rst_n;
+
+    always_ff @(negedge dst_rst_n) begin
+      dst_epoch_q <= dst_epoch_q + 4'd1;
+    end
+  end else begin : g_dst_sync
+    logic dst_in_reset_q;
+
+    assign dst_held = !dst_rst_n || dst_in_reset_q;
+
+    always_ff @(posedge dst_clk) begin
+      dst_in_reset_q <= !dst_rst_n;
+      if (!dst_rst_n && !dst_in_reset_q) dst_epoch_q <= dst_epoch_q + 4'd1;
+    end
+  end
+
+  assign reset_since = epoch_q != epoch_seen_q || dst_epoch_q != dst_epoch_seen_q;
+
+  always_ff @(posedge dst_clk) begin
+    epoch_seen_q <= epoch_q;
+    dst_epoch_seen_q <= dst_epoch_q;
+    if (check_rst) begin
+      late_q <= 2'd3;
+    end else if (epoch_q != epoch_seen_q) begin
+      late_q <= 2'd1;
+    end else if (late_q != 2'd3) begin
+      late_q <= late_q + 2'd1;
+    end
+  end
+
+  // ROUNDS
+  // A round ends at a destination edge that follows at least one source edge
+  // since the previous destination edge, so it holds an edge of each clock.
+  // The source count is wide enough for any clock ratio up to 3.
+  logic [1:0] src_edges_q;
+  logic [1:0] src_edges_seen_q;
+  logic round;
+
+  always_ff @(posedge src_clk) begin
+    src_edges_q <= src_edges_q + 2'd1;
+  end
+
+  always_ff @(posedge dst_clk) begin
+    src_edges_seen_q <= src_edges_q;
+  end
+
+  assign round = src_edges_q != src_edges_seen_q;
+
+  // PRESENTATION
+  // A word counts from its acceptance until it is presented, unless its
+  // source is reset or the destination is reset after the second source edge
+  // before the acceptance. A reset that early reaches the source's
+  // synchronizer too late to stop the acceptance, and the word is dropped.
+  logic word_toggle_q;  // flips at each acceptance
+  logic presented_toggle_q;  // follows word_toggle_q once the word is presented or void
+  logic [3:0] dst_epoch_first_q;  // destination epoch at the last two source edges
+  logic [3:0] dst_epoch_second_q;
+  logic [3:0] word_dst_epoch_q;
+  logic word_void;
+  logic word_waiting;
+  logic [2:0] present_wait_q;  // destination cycles a live word has waited
+
+  always_ff @(posedge src_clk) begin
+    dst_epoch_first_q  <= dst_epoch_q;
+    dst_epoch_second_q <= dst_epoch_first_q;
+    if (check_rst) begin
+      word_toggle_q <= 1'b0;
+    end else if (accept) begin
+      word_toggle_q <= !word_toggle_q;
+      word_dst_epoch_q <= dst_epoch_second_q;
+    end
+  end
+
+  assign word_void = !word_live_q || word_dst_epoch_q != dst_epoch_q;
+  assign word_waiting = word_toggle_q != presented_toggle_q && !word_void && !dst_held && !dst_valid;
 
   always_ff @(posedge dst_clk) begin
     if (check_rst) begin
-      epoch_seen_q <= epoch_q;
-      late_q <= 2'd3;
-      wait_q <= '0;
+      presented_toggle_q <= 1'b0;
+      present_wait_q <= '0;
     end else begin
-      epoch_seen_q <= epoch_q;
-      if (epoch_q != epoch_seen_q) begin
-        late_q <= 2'd1;
-      end else if (late_q != 2'd3) begin
-        late_q <= late_q + 2'd1;
+      if (dst_valid || word_void) begin
+        presented_toggle_q <= word_toggle_q;
       end
-      if (epoch_q != epoch_seen_q || !src_rst_n || !dst_rst_n || !pending) begin
-        wait_q <= '0;
-      end else if (wait_q != '1) begin
-        wait_q <= wait_q + 6'd1;
+      if (!word_waiting) begin
+        present_wait_q <= '0;
+      end else if (present_wait_q != '1) begin
+        present_wait_q <= present_wait_q + 3'd1;
       end
+    end
+  end
+
+  // READY AGAIN
+  // After a delivery the source owes a ready cycle, unless a side is reset
+  // or the word outlived a reset of its source, whose recovery comes first.
+  logic taken_toggle_q;  // flips at each delivery
+  logic opened_toggle_q;  // follows taken_toggle_q at the next ready source cycle
+  logic [3:0] taken_epoch_q;
+  logic [3:0] taken_dst_epoch_q;
+  logic taken_live_q;  // the delivered word's source had not been reset
+  logic ready_owed;
+  logic [3:0] ready_wait_q;  // rounds since the delivery
+
+  always_ff @(posedge dst_clk) begin
+    if (check_rst) begin
+      taken_toggle_q <= 1'b0;
+    end else if (deliver) begin
+      taken_toggle_q <= !taken_toggle_q;
+      taken_epoch_q <= epoch_q;
+      taken_dst_epoch_q <= dst_epoch_q;
+      taken_live_q <= word_live_q;
+    end
+  end
+
+  always_ff @(posedge src_clk) begin
+    if (check_rst) begin
+      opened_toggle_q <= 1'b0;
+    end else if (src_ready) begin
+      opened_toggle_q <= taken_toggle_q;
+    end
+  end
+
+  assign ready_owed = taken_toggle_q != opened_toggle_q && taken_live_q && taken_epoch_q == epoch_q &&
+      taken_dst_epoch_q == dst_epoch_q && !src_held && !dst_held;
+
+  always_ff @(posedge dst_clk) begin
+    if (check_rst || !ready_owed) begin
+      ready_wait_q <= '0;
+    end else if (round && ready_wait_q != '1) begin
+      ready_wait_q <= ready_wait_q + 4'd1;
+    end
+  end
+
+  // RECOVERY
+  // A side that is recovering must step its code within one round trip,
+  // counted in rounds from its last step or the later end of the resets.
+  // Rounds in which the destination presents a word are not counted, because
+  // it mirrors nothing then and waits on its user. Once both codes are at
+  // CODE_READY, both sides must see the other as ready within NOTICE_ROUNDS.
+  logic [1:0] src_code_seen_q;
+  logic [1:0] dst_code_seen_q;
+  logic step_stall;
+  logic [2:0] src_step_wait_q;  // rounds since the source code last moved
+  logic [2:0] dst_step_wait_q;
+  logic [1:0] notice_wait_q;  // rounds since both codes reached CODE_READY
+
+  assign step_stall = src_held || dst_held || reset_since || dst_valid;
+
+  always_ff @(posedge dst_clk) begin
+    src_code_seen_q <= u_handshake.src_code_q;
+    dst_code_seen_q <= u_handshake.dst_code_q;
+    if (check_rst || step_stall || u_handshake.src_code_q != src_code_seen_q ||
+        u_handshake.src_code_q == CODE_READY) begin
+      src_step_wait_q <= '0;
+    end else if (round && src_step_wait_q != '1) begin
+      src_step_wait_q <= src_step_wait_q + 3'd1;
+    end
+    if (check_rst || step_stall || u_handshake.dst_code_q != dst_code_seen_q ||
+        u_handshake.dst_code_q == CODE_READY) begin
+      dst_step_wait_q <= '0;
+    end else if (round && dst_step_wait_q != '1) begin
+      dst_step_wait_q <= dst_step_wait_q + 3'd1;
+    end
+    if (check_rst || step_stall || u_handshake.src_code_q != CODE_READY ||
+        u_handshake.dst_code_q != CODE_READY || !src_peer_rst && !dst_peer_rst) begin
+      notice_wait_q <= '0;
+    end else if (round && notice_wait_q != '1) begin
+      notice_wait_q <= notice_wait_q + 2'd1;
     end
   end
 
@@ -201,11 +364,19 @@ module fv_handshake #(
       if (src_done && src_rst_n) begin
         a_done_delivered : assert (word_valid_q && taken == 3'd1);
       end
+      a_present_in_time : assert (present_wait_q <= PRESENT_CYCLES);
       if (!FREE_CLOCKS) begin
-        a_progress : assert (wait_q < PROGRESS_CYCLES);
+        a_ready_in_time : assert (ready_wait_q < READY_ROUNDS);
+        a_step_in_time : assert (src_step_wait_q < STEP_ROUNDS && dst_step_wait_q < STEP_ROUNDS);
+        a_notice_in_time : assert (notice_wait_q < NOTICE_ROUNDS);
       end
       c_word_done : cover (src_done && taken == 3'd1);
       c_word_after_resets : cover (deliver && RESETS && late_q == 2'd3 && taken == 3'd0);
+      c_present_slowest : cover (present && present_wait_q == PRESENT_CYCLES);
+      if (!FREE_CLOCKS) begin
+        c_step_slowest : cover (src_step_wait_q == STEP_ROUNDS - 1 || dst_step_wait_q == STEP_ROUNDS - 1);
+        c_notice_slowest : cover (notice_wait_q == NOTICE_ROUNDS - 1);
+      end
     end
   end
 `else
@@ -222,8 +393,14 @@ module fv_handshake #(
   assert property (@(posedge src_clk) disable iff (check_rst) src_done && src_rst_n |-> word_valid_q && taken == 3'd1);
   s_present_live :
   assert property (@(posedge dst_clk) disable iff (check_rst) present |-> word_live_q || epoch_q != epoch_seen_q || late_q <= LATE_EDGES);
-  s_progress :
-  assert property (@(posedge dst_clk) disable iff (check_rst) wait_q < PROGRESS_CYCLES);
+  s_present_in_time :
+  assert property (@(posedge dst_clk) disable iff (check_rst) present_wait_q <= PRESENT_CYCLES);
+  s_ready_in_time :
+  assert property (@(posedge dst_clk) disable iff (check_rst) ready_wait_q < READY_ROUNDS);
+  s_step_in_time :
+  assert property (@(posedge dst_clk) disable iff (check_rst) src_step_wait_q < STEP_ROUNDS && dst_step_wait_q < STEP_ROUNDS);
+  s_notice_in_time :
+  assert property (@(posedge dst_clk) disable iff (check_rst) notice_wait_q < NOTICE_ROUNDS);
 `endif
 
 endmodule

@@ -1,13 +1,13 @@
 [options]
 mode cover
-depth 60
+depth 52
 multiclock on
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --top fv_handshake -G SRC_ASYNC_RESET=0 -G RESETS=0 -D FORMAL tj_sync2.sv tj_handshake.sv fv_handshake.sv
+read_slang --top fv_handshake -G SRC_ASYNC_RESET=0 -D FORMAL tj_sync2.sv tj_handshake.sv fv_handshake.sv
 prep -top fv_handshake
 
 [files]

@@ -1,13 +1,13 @@
 [options]
 mode bmc
-depth 80
+depth 32
 multiclock on
 
 [engines]
 abc bmc3
 
 [script]
-read_slang --top fv_handshake -G SRC_ASYNC_RESET=1 -D FORMAL tj_sync2.sv tj_handshake.sv fv_handshake.sv
+read_slang --top fv_handshake -G SRC_ASYNC_RESET=0 -D FORMAL tj_sync2.sv tj_handshake.sv fv_handshake.sv
 prep -top fv_handshake
 
 [files]

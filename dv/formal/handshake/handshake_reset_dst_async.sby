@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 64
+depth 56
 multiclock on
 
 [engines]
