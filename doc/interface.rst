@@ -2514,10 +2514,10 @@ replayed into the fresh registers.
 
 The tck side learns of a clk reset from the recovery code, at the latest on
 the third rising edge of tck after the first clk edge of the reset. An
-access started before that edge counts as in flight. If it has not yet reached the clk domain it is
-reported as cut off (DONE, ERROR and LOST set) at that edge. An access
-started on that edge or later waits and is performed once, after the
-recovery. A REGACC access and an APB access to one register have the outcome
+access started before that edge counts as in flight. If it has not yet
+reached the clk domain, it is reported as cut off (DONE, ERROR and LOST set)
+at that edge. An access started on that edge or later waits and is performed
+once, after the recovery. A REGACC access and an APB access to one register have the outcome
 of their order of service (see `Requests that meet`_).
 
 NETWORK
