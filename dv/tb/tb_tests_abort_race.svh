@@ -546,6 +546,7 @@ class test_abort_prepare extends tb_race_test;
     env.check(aborted == started + offset, $sformatf("ABORT completed %0d cycles after START, aimed at %0d",
                                                      aborted - started, offset));
     start_at(restart.phases, 0, restarted, refused);
+    env.idle(2);  // the aborted run's irq may rise in the cycle after the START
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
               "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run (at%s)", offset,
               restarted - started,
@@ -559,6 +560,7 @@ class test_abort_prepare extends tb_race_test;
     abort_at(started + offset, aborted);
     use_config(changed);
     start_at(changed.phases, 0, restarted, refused);
+    env.idle(2);  // the aborted run's irq may rise in the cycle after the START
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
               "abort at +%0d, restart at +%0d: irq rose %0d times for the aborted run (at%s)", offset,
               restarted - started,
@@ -585,6 +587,7 @@ class test_abort_prepare extends tb_race_test;
     clear_and_start(prepare, started);
     abort_at(started + 5, aborted);
     start_at(quick.phases, started + at, restarted, refused);
+    env.idle(2);  // the aborted run's irq may rise in the cycle after the START
     env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
               "abort at +5, restart at +%0d: irq rose %0d times for the aborted run (at%s)", restarted - started,
               rises_between(started + 1, restarted + 1), rise_text(started)));
@@ -643,6 +646,7 @@ class test_abort_end extends tb_race_test;
         env.check(aborted == started + ending.end_offset + longint'(offset), $sformatf(
                   "%s: ABORT completed at %s", label, at_end(longint'(aborted - started - ending.end_offset))));
         start_at(next.phases, started + ending.end_offset + longint'(late), restarted, refused);
+        env.idle(2);  // the aborted run's irq may rise in the cycle after the START
         env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
                   "%s: irq rose %0d times for the aborted run (at%s)", label,
                   rises_between(started + 1, restarted + 1), rise_text(started)));
