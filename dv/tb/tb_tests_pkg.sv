@@ -19,8 +19,10 @@ package tb_tests_pkg;
 `include "tb_jtag_bitbang.svh"
 `include "tb_tests_tap.svh"
 `include "tb_tests_diag.svh"
+`include "tb_tests_tap_race.svh"
 `include "tb_tests_link.svh"
 `include "tb_tests_cover.svh"
+`include "tb_tests_abort_race.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -35,6 +37,8 @@ package tb_tests_pkg;
     function tb_test create(string name);
       tb_test test;
       test = create_cover_test(name);
+      if (test != null) return test;
+      test = create_tap_race_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
@@ -251,6 +255,14 @@ package tb_tests_pkg;
         end
         "diag_live": begin
           test_diag_live t = new();
+          test = t;
+        end
+        "abort_prepare": begin
+          test_abort_prepare t = new();
+          test = t;
+        end
+        "abort_end": begin
+          test_abort_end t = new();
           test = t;
         end
         default: test = null;
