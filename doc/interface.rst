@@ -2545,7 +2545,10 @@ scan, also when the scan shifted nothing, in which case the captured mask
 is written back. A cluster whose SIB opens at this Update-DR is not written.
 The write is served like an APB write of ENABLE[c], so ENABLE bits of absent
 memories stay zero. A write that has not reached the clk domain when the
-instruction changes is still made.
+instruction changes is still made. A clk reset cuts writes off instead. The
+tck side learns of the reset as it does for REGACC, and a write whose
+Update-DR comes before that edge is never made after the reset, whether or
+not it had left the tck domain.
 
 While NETWORK is the instruction, the TAP fetches a copy of every cluster's
 status and ENABLE mask from the clk domain, one request after another, and
@@ -2559,7 +2562,7 @@ write was acknowledged. STALE is 1 in any of these cases:
   by a copy taken after it
 
 With STALE = 0 the mask includes every NETWORK write of an earlier Update-DR
-to the cluster. A copy takes about five tck cycles at 50 MHz tck and 400 MHz
+to the cluster since the last clk reset. A copy takes about five tck cycles at 50 MHz tck and 400 MHz
 clk, plus the time of the writes it carries, so a tester polls STALE rather
 than counting cycles.
 
