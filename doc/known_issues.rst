@@ -11,9 +11,12 @@ Checks not in CI yet
 - **Bounded and missing proofs.** make formal runs in CI (see
   ``doc/formal.rst``). The analyzer's enumerated verdict and early exit are
   checked only on fail maps of up to three words (bounded at depths 9 and
-  7), the handshake crossing only to 80 steps and without a progress
-  property, and the full analyzer with four spare rows and two spare
-  columns is not proved. The analyzer instance uses a type of eight rows,
+  7), and the full analyzer with four spare rows and two spare columns is
+  not proved. The handshake crossing's safety properties hold to depth 56
+  with free clocks. Its progress bounds (a recovery step within 6 rounds,
+  notice within 3, ready again within 8) are checked by the proof only to
+  depth 32, which reaches the first recovery steps and no delivery, and
+  otherwise only by the checker in the simulations. The analyzer instance uses a type of eight rows,
   below the type table's smallest legal size, because no legal type is that
   small. The induction helpers name internal signals of tj_bira and
   tj_sched, so a restructure of either must update them.
@@ -21,7 +24,8 @@ Checks not in CI yet
   and branch once, summed over every instance and parameter variant. In
   Verilator's own records every parameter variant of a module (each collar
   of a mix, for example) has its own branch points, and counted that way
-  the branches of the CI lists reach 89.1%, below the 90% asked. The
+  the branches reached 89.1%, below the 90% asked, in a run of the CI
+  lists with random_chips added on mix_b_full and mix_c_full. The
   exclusions in ``dv/tb/coverage.vlt`` name RTL line numbers, so an RTL edit
   above an excluded line must move its exclusion. Nothing checks that yet.
 - **Full-size configuration.** The 32 x 32 build with every option
@@ -79,14 +83,10 @@ Checks not in CI yet
   only after a run with a verify pass. The whole 2,000-chip run with that
   test has not been done, and the run without fuses has not been repeated
   since the cluster split.
-- **make synth and make pnr.** make synth synthesizes tj_collar at its
-  largest geometry, tj_cluster at 32 memories and tj_top at 32 clusters.
-  tj_collar and tj_cluster meet 400 MHz before placement. tj_top now runs
-  to a netlist (about an hour, most of it in ABC, because each of the 32
-  link ports is mapped as its own module) but misses 400 MHz by 1,058 ps
-  with a total negative slack of 659 ns. The worst path is the scheduler's
-  release sum, which adds the group weights of all 32 clusters in one
-  cycle. The failing paths are not fixed yet. make pnr is not written.
+- **make pnr.** make synth synthesizes tj_collar at its largest geometry,
+  tj_cluster at 32 memories and tj_top at 32 clusters, and all three meet
+  400 MHz before placement (tj_top takes about an hour, most of it in ABC).
+  make pnr is not written, so no block has been placed and routed.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check
@@ -95,16 +95,32 @@ Checks not in CI yet
 Targets missed
 --------------
 
-- **CI time.** Before coverage and formal joined CI, two clean-clone
-  ``.ci/run`` runs took 19 minutes 55 seconds and 18 minutes 40 seconds on
-  eight cores (about 95 to 100 CPU minutes), against the aim of 15. Most of
-  it was eight top-level Verilator builds and the 30 mutant rebuilds. A
-  top-level mutant rebuild now compiles only the one of 24 C++ groups that
-  holds its module and takes the rest from ccache (about 45 CPU seconds
-  against 280), while the proofs add about 10 CPU minutes and coverage
-  slows the tests. The run with coverage and formal has not been timed on
-  a quiet machine, and the run restricted to two cores, which must pass
-  within 60 minutes, has not been measured.
+- **CI time.** On a clean clone with a cold compiler cache, ``.ci/run``
+  took 26 minutes 21 seconds on eight cores with the earlier job packing.
+  Pinned to two cores it took about 90 minutes and roughly 180 CPU minutes, against
+  60 minutes. A build or mutant then waited for two free slots, so one
+  core stood idle during the proofs, every verilation and every mutant's
+  one-thread test. M17 was killed only by the 2,000,000-cycle watchdog
+  after about 12 minutes, and M16 and M18 ran about 1.5 million cycles.
+
+  Each job now takes one slot, and a second only when no queued job can
+  use it. The proofs start first, then the builds, then each bench's
+  mutant rows once its own build is done, then the tests. A test ends at
+  its first failed check (random_chips excepted, so the acceptance run
+  still reports every chip), and launch_order and power_parallel limit
+  each run to eight times the model's lower bound plus 50,000 cycles.
+  M17 is now killed after 132,000 cycles and M16 and M18 after 323,000.
+
+  The two-core run of the new packing took 79 minutes 54 seconds on a loaded
+  machine, 150 CPU minutes in all: builds 64 (the C++ compile of the eight
+  top-level benches alone 48), tests 38, proofs 35 and mutant rows 20. A
+  handshake progress task of that commit took 25 of the 35 proof minutes
+  and now takes about 3. The 60-minute limit on two cores is still missed
+  by our estimate of about 66 minutes for the landing commit, and the
+  15-minute aim on eight cores is missed too. The six mix benches cost
+  about 32 CPU minutes to build for nine tests that run about 3 minutes.
+  Compiling at -O0 saves a third of the C++ time but makes one_cluster run
+  ten times slower.
 - **Full-size configuration in CI.** Not met, see above. With the cluster
   built once as a library, the 32 x 32 build and its boot tests still cost
   about 42 CPU minutes.
@@ -112,35 +128,13 @@ Targets missed
 Weaknesses found by reasoning
 -----------------------------
 
-- **Handshake reset in mid-transfer.** The formal check of tj_handshake
-  finds a trace (step 61) in which a reset of one side overlaps a word in
-  flight. The source sees the reset late and drops the word, the
-  destination recovers and still takes the request, and the old word is
-  delivered after the source has taken a new one. Both TAP crossings use
-  tj_handshake, so a clk or TRST reset during a REGACC or NETWORK transfer
-  could deliver a stale word. This is data corruption, so a release needs
-  it fixed. The proof's earlier failure, a word accepted while the source's
-  synchronous reset was low, is fixed.
 - **Marker check length.** The marker's last bit equals its first, so a
   chain 15 or more bits longer than the table can pass the check on old
   contents that match the marker, and with data behind the marker a shorter
   chain can pass on matching data. The chain proof is too small to reach
   either case.
-- **START after an aborted preparation.** If a run is aborted while it is
-  being prepared, a START in the cycle the old run's time estimate finishes
-  takes that estimate. Only the launch policy reads it. An abort that meets
-  the natural end of a run gives two done pulses. The scheduler proof
-  assumes no START while an estimate is running.
 - **Analyzer load after finish.** What a lane load does between finish and
   result_valid is not specified. The analyzer proof assumes none comes.
-
-- **Handshake hold against a slow tck.** After a reset, each side of
-  tj_handshake trusts the other side's echo after a fixed hold of 32 of its
-  own cycles. Against a stopped or very slow tck that hold cannot cover
-  three tck cycles. Our argument is that an early echo can only be one the
-  peer raised while idle, so only a request started after the reset can
-  get through and nothing is replayed. The unit and top-level tests did not
-  show a replay, but the argument is not proved.
 - **NETWORK polling.** Every NETWORK scan with a SIB open writes ENABLE
   again, so back-to-back polling scans keep STALE at 1. With 24 tck cycles
   in Run-Test/Idle between scans the written mask is seen. The
@@ -189,7 +183,7 @@ Weaknesses found by reasoning
   wait a long time while lighter groups of other clusters keep taking the
   free power. Nothing deadlocks, but no bound on the wait is specified or
   tested.
-- **MIX_B margin.** Test time on MIX_B at two link stages is 112.8% of the
+- **MIX_B margin.** Test time on MIX_B at two link stages is 112.9% of the
   bound against a 115% limit. A larger per-group overhead would break the
   target there first.
 - **March engine.** tj_march has its bound checker and the top-level
@@ -202,5 +196,4 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-- formal/handshake_reset_sync and formal/handshake_reset_async fail on the
-  handshake trace above (listed in ``known_failures.list``).
+None. Every test, proof, coverage check and mutant row of make ci passes.

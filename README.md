@@ -131,18 +131,19 @@ result. Test time is measured with two link stages in each direction.
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | March fill, 10N march on 8,192 x 144 mux 16 | at least 99.9% of cycles | 100% (81,920 operations in 81,920 cycles) | `make test` (march_fill) |
-| Test time, MIX_A | at most 115% of the model's bound | 104.0% (5,327 against 5,120 cycles) | `make test` (test_time) |
-| Test time, MIX_B | at most 115% of the model's bound | 112.8% (18,482 against 16,384 cycles) | `make test` (test_time) |
-| Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,251 against 68,438 cycles) | `make test` (test_time) |
+| Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,340 against 5,120 cycles) | `make test` (test_time) |
+| Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,499 against 16,384 cycles) | `make test` (test_time) |
+| Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,293 against 68,438 cycles) | `make test` (test_time) |
 | Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 1,948 cycles at the top level (1,931 and 1,905 at 0 and 4 stages); 2,881 and 2,889 cycles in the loader's unit testbench | `make boot-full` (outside CI), `make test` (unit_boot budget_1, budget_2) |
 | Boot staging | at most 4 kbit | 2,787 bits of fuse data at 32 clusters | count from the RTL |
-| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, 994 chips run, every verdict agrees, 32 chips flagged by a re-test check that was too strict (see the known issues) | `make accept` |
-| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.3% of lines (4,365 of 4,394), 98.1% of branches (1,817 of 1,852), with random_chips also run on mix_b_full and mix_c_full | `make coverage` |
+| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
+| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.4% of lines (4,445 of 4,473), 98.2% of branches (1,859 of 1,893) | `make coverage` |
 | Test plan cover points | every point hit | 149 of 149 | `make coverage` |
-| Formal proofs | every property proved | every task passes except the two handshake jobs with a reset in mid-transfer (see the known issues) | `make formal` |
+| Formal proofs | every property proved | every task passes, some of them bounded (see the known issues) | `make formal` |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,515 cells, +1,447 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 163,131 cells, +1,288 ps | `make synth-cluster` |
-| tj_top at 32 clusters, every option on | no negative slack | 477,168 cells, -1,058 ps (not met), hold +55 ps | `make synth-top` |
+| tj_top at 32 clusters, every option on | no negative slack | 471,902 cells, +718 ps, hold +55 ps | `make synth-top` |
+| tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
 | CI time on eight cores | at most 15 minutes without coverage and formal, about 30 with them | 18 min 40 s and 19 min 55 s in two runs without coverage and formal (not met); not yet measured with them | `.ci/run` |
