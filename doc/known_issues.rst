@@ -115,10 +115,14 @@ Targets missed
   machine, 150 CPU minutes in all: builds 64 (the C++ compile of the eight
   top-level benches alone 48), tests 38, proofs 35 and mutant rows 20. A
   handshake progress task of that commit took 25 of the 35 proof minutes
-  and now takes about 3. The 60-minute limit on two cores is still missed
-  by our estimate of about 66 minutes for the landing commit, and the
-  15-minute aim on eight cores is missed too. The six mix benches cost
-  about 32 CPU minutes to build for nine tests that run about 3 minutes.
+  and now takes about 3. With the new handshake proofs and eleven new
+  top-level tests, a clean-clone run took 27 minutes 33 seconds on eight
+  cores while a synthesis job held two of them, so the 15-minute aim is
+  missed. That run was not repeated on two cores. From the two-core run
+  above, less the shorter proof and plus the new tests, we estimate about
+  70 minutes, so the 60-minute limit is still missed. The six mix benches
+  cost about 32 CPU minutes to build for nine tests that run about 3
+  minutes.
   Compiling at -O0 saves a third of the C++ time but makes one_cluster run
   ten times slower.
 - **Full-size configuration in CI.** Not met, see above. With the cluster

@@ -146,4 +146,5 @@ result. Test time is measured with two link stages in each direction.
 | tj_top at 32 clusters, every option on | no negative slack | 471,902 cells, +718 ps, hold +55 ps | `make synth-top` |
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
-| CI time on eight cores | at most 15 minutes without coverage and formal, about 30 with them | 18 min 40 s and 19 min 55 s in two runs without coverage and formal (not met); not yet measured with them | `.ci/run` |
+| CI time on eight cores | at most 15 minutes, about 30 with coverage, formal and mutants | 27 min 33 s for the whole run with a synthesis job on two of the cores (15-minute aim not met) | `.ci/run` |
+| CI time on two cores | at most 60 minutes | 79 min 54 s for an earlier commit on a loaded machine, about 70 minutes estimated now (not met, see the known issues) | `.ci/run` |
