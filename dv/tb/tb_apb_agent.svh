@@ -67,11 +67,28 @@ class tb_apb_agent;
 
   task access(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit slverr,
               input bit [3:0] strb = 4'hF);
-    int waits;
-
     bus.get();
     @(vif.cb);
     repeat (next_gap()) @(vif.cb);
+    transfer(write, addr, wdata, strb, rdata, slverr);
+    bus.put();
+  endtask
+
+  // Write placed so that it completes in cycle at when the register takes two wait states. An at
+  // already out of reach gives the earliest completion. No gap is drawn.
+  task write_at(bit [15:0] addr, bit [31:0] data, longint unsigned at, output bit slverr);
+    bit [31:0] rdata;
+    bus.get();
+    @(vif.cb);
+    while (tb_sram_pkg::cycle + 4 < at) @(vif.cb);
+    transfer(1, addr, data, 4'hF, rdata, slverr);
+    bus.put();
+  endtask
+
+  // One transfer from its setup phase, which starts at the calling edge; the caller holds the bus.
+  task transfer(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb, output bit [31:0] rdata,
+                output bit slverr);
+    int waits;
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
     vif.pwrite <= write;
@@ -97,7 +114,6 @@ class tb_apb_agent;
     vif.psel <= 1'b0;
     vif.penable <= 1'b0;
     transfers++;
-    bus.put();
   endtask
 
   // Gaps come from the agent's own generator, so the test thread's random sequence, and with it

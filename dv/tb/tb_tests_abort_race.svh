@@ -67,34 +67,12 @@ class tb_race_test extends tb_test;
   endfunction
 
   // TIMED APB WRITE
-  // The setup phase is placed so that the write completes in cycle at, which holds for every
-  // register with two wait states. An at already out of reach gives the earliest completion.
   task timed_write(bit [15:0] addr, bit [31:0] data, longint unsigned at, output longint unsigned completed,
                    output bit slverr);
-    virtual tb_apb_if vif = env.apb.vif;
-    int waits = 0;
-    env.apb.bus.get();
-    @(vif.cb);
-    while (cycle + 4 < at) @(vif.cb);
-    vif.psel <= 1'b1;
-    vif.penable <= 1'b0;
-    vif.pwrite <= 1'b1;
-    vif.paddr <= addr;
-    vif.pwdata <= data;
-    vif.pstrb <= 4'hF;
-    vif.pprot <= 3'b000;
-    @(vif.cb);
-    vif.penable <= 1'b1;
-    do begin
-      @(vif.cb);
-      waits++;
-    end while (vif.cb.pready !== 1'b1 && waits < 1000);
+    env.apb.write_at(addr, data, at, slverr);
     completed = cycle;
-    slverr = vif.cb.pslverr;
-    vif.psel <= 1'b0;
-    vif.penable <= 1'b0;
-    env.apb.bus.put();
-    if (waits != 3) env.fail($sformatf("write 0x%04h took %0d wait states, expected 2", addr, waits - 1));
+    if (env.apb.last_wait != 2)
+      env.fail($sformatf("write 0x%04h took %0d wait states, expected 2", addr, env.apb.last_wait));
   endtask
 
   // START at the given cycle, repeated at the earliest cycle while it is refused as busy.
