@@ -289,9 +289,10 @@ The testbench connects the blocks the way an integrator does:
   chain_so_o of collar m into chain_si_i of collar m+1, and from collar
   N_MEMS-1 into the cluster's chain_so_i. chain_en_o and repair_done_o go
   to every collar of the cluster.
-- Collar m of cluster c gets MEM_INDEX = m, and its geometry parameters must
-  match the type entry of that memory (TYPE_MAP). A mismatch shows up as a
-  chain error (see `Repair chain`_).
+- mem_index_i of collar m is tied to the constant m, and the collar's
+  geometry parameters must match the type entry of that memory (TYPE_MAP).
+  A geometry mismatch shows up as a chain error (see `Repair chain`_).
+  Collars of one geometry are one module, whatever their position.
 - A cluster and its collars share one reset. The hub, each cluster and each
   link pipe may take rst_n through their own pipelines, so they can enter
   and leave reset a few cycles apart in either order (see `Link start and
@@ -792,7 +793,6 @@ COL_BITS     2 to 4       log2 of the column mux
 LATENCY      1 to 3       Read latency of the memory in cycles
 SPARE_ROWS   0 to 4       Spare rows (Rs)
 SPARE_COLS   0 to 2       Spare columns (Cs)
-MEM_INDEX    0 to 31      Position of the memory in its cluster
 ============ ============ ===================================================
 
 Ports
@@ -814,6 +814,12 @@ Every port is synchronous to clk. W is WIDTH and A is ADDR_BITS.
      - 1 each
      -
      - Clock and synchronous reset
+   * - mem_index_i
+     - in
+     - 5
+     -
+     - Position of the memory in its cluster (0 to 31), tied to a constant
+       at integration. It must be stable while rst_n is high.
    * - cmd_i
      - in
      - CMD_W
@@ -1115,7 +1121,7 @@ Groups
 ~~~~~~
 
 A collar is in the group in a cycle when lane_valid[k] is set and lane_mem[k]
-equals its MEM_INDEX for some k. A collar acts on a test operation only while
+equals its mem_index_i for some k. A collar acts on a test operation only while
 it is in the group, so up to four memories of one type run from one stream.
 
 In the group, the collar drives its memory port from the command bus (idle

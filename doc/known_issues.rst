@@ -33,9 +33,11 @@ Checks not in CI yet
   so ``fullsize_full.boot.list`` runs outside CI. Its pre-build step
   verilates tj_cluster once, at 32 memories and with its bound checkers,
   as a Verilator library (about 60 s), and the bench links that one model
-  at all 32 positions. The bench itself still writes 224 MB of C++, most
-  of it the 32 tj_collar variants (one per memory index), their bound
-  checkers and the top-level scheduling of 1,024 memories. On a loaded
+  at all 32 positions. The bench wrote 224 MB of C++, most of it the 32
+  tj_collar variants (one per memory index), their bound checkers and the
+  top-level scheduling of 1,024 memories. The memory index is now a port
+  (mem_index_i), so collars of one geometry share one model, and the
+  figures below were measured before that change. On a loaded
   machine with two threads the build took 1,071 s, about 27 CPU minutes,
   with a peak of 1.7 GB. The simulation runs at about 90 cycles a second,
   four fifths of it in the bench rather than in the clusters, so

@@ -7,11 +7,11 @@ module tj_collar
     parameter int LATENCY    = 1,
     parameter int SPARE_ROWS = 4,
     parameter int SPARE_COLS = 2,
-    parameter int COL_BITS   = 2,
-    parameter int MEM_INDEX  = 0
+    parameter int COL_BITS   = 2
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic [     MEM_IDX_W-1:0]            mem_index_i,    // position strap, tied off
     // cluster bus
     input  logic [         CMD_W-1:0]            cmd_i,
     output logic [        RESP_W-1:0]            resp_o,
@@ -46,7 +46,6 @@ module tj_collar
   localparam int SEG_LEN = COL_BASE + SPARE_COLS * COL_ENTRY_W;
   localparam int SHADOW_W = SEG_LEN > 0 ? SEG_LEN : 1;
   localparam logic [WIDTH-1:0] COL_MAP_MASK = WIDTH'((1 << SPARE_COLS) - 1);
-  localparam logic [MEM_IDX_W-1:0] MEM_ID = MEM_IDX_W'(MEM_INDEX);
 
   // PARAMETER CHECKS
   if (ADDR_BITS < MIN_ADDR_BITS || ADDR_BITS > MAX_ADDR_BITS) begin : g_bad_addr_bits
@@ -64,9 +63,6 @@ module tj_collar
   end
   if (COL_BITS < 2 || COL_BITS > COLSEL_W || ROW_BITS < 4 || ROW_BITS > ROW_W) begin : g_bad_col_bits
     $error("tj_collar: COL_BITS %0d does not fit ADDR_BITS %0d", COL_BITS, ADDR_BITS);
-  end
-  if (MEM_INDEX < 0 || MEM_INDEX >= MAX_MEMS) begin : g_bad_index
-    $error("tj_collar: MEM_INDEX %0d out of range", MEM_INDEX);
   end
 
   cmd_t  cmd;
@@ -90,7 +86,7 @@ module tj_collar
   always_comb begin
     lane_hit = 1'b0;
     for (int k = 0; k < LANES; k++) begin
-      lane_hit |= lane_valid[k] && lane_mem[k] == MEM_ID;
+      lane_hit |= lane_valid[k] && lane_mem[k] == mem_index_i;
     end
   end
 
@@ -102,7 +98,7 @@ module tj_collar
     end
   end
 
-  assign mg_hit = cmd.mg_all || cmd.mg_mem == MEM_ID;
+  assign mg_hit = cmd.mg_all || cmd.mg_mem == mem_index_i;
 
   // COMMAND INPUT REGISTER
   logic busy_q;

@@ -276,11 +276,11 @@ module tb_top;
           .COL_BITS(int'(ENTRY.col_bits)),
           .LATENCY(int'(ENTRY.latency)),
           .SPARE_ROWS(int'(ENTRY.spare_rows)),
-          .SPARE_COLS(int'(ENTRY.spare_cols)),
-          .MEM_INDEX(m)
+          .SPARE_COLS(int'(ENTRY.spare_cols))
       ) collar (
           .clk(clk),
           .rst_n(cluster_rst_n[c]),
+          .mem_index_i(MEM_IDX_W'(m)),
           .cmd_i(cluster_cmd[c]),
           .resp_o(resp[m]),
           .chain_en_i(chain_en),

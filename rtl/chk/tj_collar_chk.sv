@@ -6,11 +6,11 @@ module tj_collar_chk
     parameter int WIDTH      = 32,
     parameter int LATENCY    = 1,
     parameter int SPARE_ROWS = 4,
-    parameter int SPARE_COLS = 2,
-    parameter int MEM_INDEX  = 0
+    parameter int SPARE_COLS = 2
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
+    input logic [     MEM_IDX_W-1:0]            mem_index_i,
     input logic [         CMD_W-1:0]            cmd_i,
     input logic [        RESP_W-1:0]            resp_o,
     input logic                                 chain_en_i,
@@ -47,7 +47,6 @@ module tj_collar_chk
   localparam int HISTORY = RESP_FIXED + MAX_LATENCY;
   localparam logic [MAX_SPARE_ROWS-1:0] ROWS_PRESENT = MAX_SPARE_ROWS'((1 << SPARE_ROWS) - 1);
   localparam logic [MAX_SPARE_COLS-1:0] COLS_PRESENT = MAX_SPARE_COLS'((1 << SPARE_COLS) - 1);
-  localparam logic [MEM_IDX_W-1:0] MEM_ID = MEM_IDX_W'(MEM_INDEX);
 
   cmd_t  cmd;
   resp_t resp;
@@ -64,13 +63,13 @@ module tj_collar_chk
   always_comb begin
     lane_hit = 1'b0;
     for (int k = 0; k < LANES; k++) begin
-      lane_hit |= cmd.lane_valid[k] && cmd.lane_mem[k] == MEM_ID;
+      lane_hit |= cmd.lane_valid[k] && cmd.lane_mem[k] == mem_index_i;
     end
   end
 
   assign test_op = cmd.op_valid && lane_hit;
   assign compare_op = test_op && !cmd.op_write && cmd.op_compare;
-  assign state_read = cmd.mg_op == MG_READ && (cmd.mg_all || cmd.mg_mem == MEM_ID);
+  assign state_read = cmd.mg_op == MG_READ && (cmd.mg_all || cmd.mg_mem == mem_index_i);
 
   // HISTORY
   // Properties that look back over the history only fire once the whole
@@ -276,6 +275,11 @@ module tj_collar_chk
       mem_rc_bit_o == col_map_bit)
   else $error("tj_collar_chk: spare-column map bits wrong");
 
+  // POSITION STRAP
+  index_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) run_cycles >= 1 |-> $stable(mem_index_i))
+  else $error("tj_collar_chk: mem_index_i changed out of reset");
+
   // MANAGEMENT
   one_management_op :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -303,6 +307,5 @@ bind tj_collar tj_collar_chk #(
     .WIDTH     (WIDTH),
     .LATENCY   (LATENCY),
     .SPARE_ROWS(SPARE_ROWS),
-    .SPARE_COLS(SPARE_COLS),
-    .MEM_INDEX (MEM_INDEX)
+    .SPARE_COLS(SPARE_COLS)
 ) u_collar_chk (.*);

@@ -140,11 +140,11 @@ module fv_chain
         .LATENCY   (1),
         .SPARE_ROWS(ROWS[m]),
         .SPARE_COLS(COLS[m]),
-        .COL_BITS  (COL_BITS),
-        .MEM_INDEX (m)
+        .COL_BITS  (COL_BITS)
     ) u_collar (
         .clk          (clk),
         .rst_n        (rst_n),
+        .mem_index_i  (MEM_IDX_W'(m)),
         .cmd_i        (cmd_q),
         .resp_o       (resp),
         .chain_en_i   (chain_en),
