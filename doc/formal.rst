@@ -436,6 +436,18 @@ toggles at least every second step, so both periods are 2 to 4 steps (fair
 clocks). The source notes each word it hands over and how many words the
 destination had taken by then, so every delivery is matched to one word.
 
+The three tasks of ``handshake_mixed`` repeat the reset tasks with a
+synchronizer model (``fv_sync2_skew``) in place of tj_sync2. When two or more
+bits of its input have changed since its last edge, any of them but not all
+may be sampled at the old value, once, so the bus shows any mix of old and
+new bits for one cycle. A mix can hold back every bit of one field (a
+recovery code, say) while another field moves, which delays that field by a
+cycle. The harness parameter MIXED_SAMPLES therefore adds one edge to each
+bound that counts synchronizer edges: 4 destination cycles for presentation,
+3 late destination edges after a source reset, and 3 source edges for a
+destination reset to stop acceptance. The other tasks keep tj_sync2 and the
+bounds of 3, 2 and 2.
+
 The recovery code moves one step per round trip, and a round trip takes a
 different number of cycles on each side, so the harness counts rounds. A
 round ends at a destination edge that follows at least one source edge since
@@ -455,9 +467,12 @@ a_ready_in_reset     the source is not ready while it is in reset
 a_valid_in_reset     the destination presents nothing while it is in reset
 a_present_live       a word is presented only while its source has not been
                      reset since, or within 2 destination edges of that reset
+                     (3 with mixed samples)
 a_present_in_time    an accepted word is presented within 3 destination
-                     cycles, unless its source is reset or the destination
-                     is reset after the second source edge before acceptance
+                     cycles (4 with mixed samples), unless its source is
+                     reset or the destination is reset after the second
+                     source edge before acceptance (the third with mixed
+                     samples)
 a_step_in_time       a recovering side steps its code within 6 rounds of its
                      last step or of the end of the resets
 a_notice_in_time     once both codes are ready, both sides see the other as
@@ -490,22 +505,52 @@ Results
 Task                      Mode  Engine       Depth Clocks and   Status   CPU
                                                    resets
 ========================= ===== ============ ===== ============ ======== ======
-handshake_reset_sync      bmc   abc bmc3     56    free, sync   PASS     23 s
-handshake_reset_async     bmc   abc bmc3     56    free, source PASS     27 s
+handshake_reset_sync      bmc   abc bmc3     56    free, sync   PASS     63 s
+handshake_reset_async     bmc   abc bmc3     56    free, source PASS     24 s
                                                    async
-handshake_reset_dst_async bmc   abc bmc3     56    free,        PASS     33 s
+handshake_reset_dst_async bmc   abc bmc3     56    free,        PASS     124 s
                                                    destination
                                                    async
-handshake_progress        bmc   abc bmc3     32    fair, sync   PASS     191 s
-handshake_cover           cover smtbmc yices 52    fair, sync   PASS     41 s
+handshake_progress        bmc   abc bmc3     32    fair, sync   PASS     202 s
+handshake_cover           cover smtbmc yices 52    fair, sync   PASS     119 s
+handshake_mixed_sync      bmc   abc bmc3     56    free, sync,  FAIL 45  654 s
+                                                   mixed
+handshake_mixed_async     bmc   abc bmc3     56    free, source FAIL 45  350 s
+                                                   async, mixed
+handshake_mixed_dst_async bmc   abc bmc3     56    free,        FAIL 43  252 s
+                                                   destination
+                                                   async, mixed
 ========================= ===== ============ ===== ============ ======== ======
 
-The depth is in global steps. The handshake tasks take 315 CPU seconds
-together, measured on a loaded machine, elaboration included. The cover
-task presents its first word at step 44 and delivers a word after resets at
-step 44, so the reset tasks cover the recovery from the first reset, a word,
-and resets of either side around its transfer. Past depth 56 the reset tasks
-grow quickly (149 CPU seconds for handshake_reset_sync at depth 64).
+The depth is in global steps, and a failing task gives the step of its
+counterexample. The times are wall-clock seconds on a loaded machine, with
+the tasks run one or two at a time, elaboration included. The recovery codes
+became 3 bits wide for these runs, and the reset tasks take longer than the
+23, 27 and 33 s they took with 2-bit codes. The cover task presents its
+first word at step 44 and delivers a word after resets at step 44, so the
+reset tasks cover the recovery from the first reset, a word, and resets of
+either side around its transfer. Past depth 56 the reset tasks grow quickly
+(149 CPU seconds for handshake_reset_sync at depth 64 with 2-bit codes).
+
+All three mixed tasks fail on a_deliver_data. In each trace both sides are
+reset close together, and the source's mirror jumps from CODE_SECOND (001)
+to CODE_READY (111) between two destination samples. The destination reads
+the mix 011 as the answer to its third step, so it takes all three answers
+from before its reset. It then captures the request of a word that the
+source has already dropped, while the source writes its next word into the
+data register, and delivers a word that was never handed over. The
+known-issues list keeps these failures.
+
+With the earlier Gray codes (CODE_THIRD 11, CODE_READY 10) the mixed model
+failed sooner. handshake_mixed_sync and handshake_mixed_async failed on
+a_present_in_time at step 43, and handshake_mixed_dst_async on
+a_deliver_data at step 42. There the code itself changed in both bits
+between two samples, from CODE_THIRD to CODE_RESET in a reset or over two
+steps, and the other side read 10, CODE_READY, for one cycle. The source
+accepted a word while the destination was still recovering, and in the
+destination reset case the destination later captured that dropped word's
+request as above. The thermometer codes remove this case, because no mix of
+two other codes reads as CODE_READY.
 
 handshake_progress is bounded well short of the bounds it checks. At depth
 32 it covers the first steps of the recovery from the first reset, where
@@ -521,8 +566,8 @@ bounds of 6, 3 and 8 rounds come from these runs:
   3 with resets on both sides. With a ready bound of 7 it fails on every seed
   tried (4 to 10), and with 8 it passes on seeds 4 to 18.
 
-We checked that the progress properties can fail. With the recovery code
-held at its second step, handshake_progress fails on a_step_in_time at step
+We checked with the 2-bit codes that the progress properties can fail. With
+the recovery code held at its second step, handshake_progress fails on a_step_in_time at step
 27, and unit_formal fails on s_step_in_time. With the destination
 acknowledge never released, unit_formal fails on s_ready_in_time. The
 formal tasks do not reach that case at their depths.

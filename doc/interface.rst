@@ -2519,7 +2519,8 @@ runs. A TAP write that was in flight when clk was reset is therefore never
 replayed into the fresh registers.
 
 The tck side learns of a clk reset from the recovery code, at the latest on
-the third rising edge of tck after the first clk edge of the reset. An
+the third rising edge of tck after the first clk edge of the reset (see
+`Clock crossing`_ for a synchronizer that settles late). An
 access started before that edge counts as in flight. If it has not yet
 reached the clk domain, it is reported as cut off (DONE, ERROR and LOST set)
 at that edge. An access started on that edge or later waits and is performed
@@ -2571,6 +2572,68 @@ With STALE = 0 the mask includes every NETWORK write of an earlier Update-DR
 to the cluster since the last clk reset. A copy takes about five tck cycles at 50 MHz tck and 400 MHz
 clk, plus the time of the writes it carries, so a tester polls STALE rather
 than counting cycles.
+
+Clock crossing
+~~~~~~~~~~~~~~
+
+Every transfer between tck and clk goes through a crossing (tj_handshake)
+with a request, an acknowledge and one data word, which is held stable from
+the request until the acknowledge returns and is sampled without a
+synchronizer. The request, the acknowledge and the recovery codes below
+cross through two-flop synchronizers (tj_sync2), each bit on its own.
+
+Each side shows the other a recovery code and mirrors back the code it sees
+from the other side. A side leaves reset at CODE_RESET and steps its code one
+place each time the other side mirrors the current code back. The other side
+mirrors only while it holds no word in flight, so by the third step it has
+dropped every word from before the reset. When every bit of a change is
+sampled at the same edge, a mirror still in flight from before the reset can
+answer at most the first two steps. Words cross
+only while both codes are CODE_READY. The steps count no cycles, so a slow or
+stopped clock delays recovery and never cuts it short.
+
+=========== ===== ===================================
+Code        Value Meaning
+=========== ===== ===================================
+CODE_RESET  000   Left reset, nothing mirrored yet
+CODE_SECOND 001   First answer seen
+CODE_THIRD  011   Second answer seen
+CODE_READY  111   Third answer seen, words may cross
+=========== ===== ===================================
+
+A synchronized bus can change in several bits at once, when a side is reset
+or when a code steps twice between two samples of the other side, and the
+other side can then sample any mix of old and new bits for one cycle. The
+codes form a thermometer, so that a mix of the codes themselves is harmless:
+
+- Every code other than CODE_READY has its top bit clear. A mix therefore
+  reads as CODE_READY only when it equals the old or the new code, as if the
+  change had been sampled a cycle later or earlier. A peer that is recovering
+  before and after the change is never taken for a ready one, so a mixed code
+  never lets a word be accepted or captured.
+- A mix of two codes either equals a code that lies between them in the
+  sequence or is not a code at all (010, 100, 101 or 110). A value that is
+  not a code reads as recovering and matches no code of the side that reads
+  it, so it answers no step.
+- In a reset, a mix that still shows the old request or acknowledge either
+  shows a recovering code, which stops every transfer, or the old code as
+  well, which is the same as seeing the reset a cycle later.
+
+A mix of two mirrored codes that lies between them can answer a step that
+neither of them answers. When a mirror from before a reset jumps over a
+code, such a mix adds a third stale answer to the two that the recovery
+allows for, so the three steps are not enough in every case (see the
+known-issues list).
+
+A mixed sample can also delay what one side sees by a cycle, as a
+synchronizer that settles late can. Each bound of the TAP that counts tck or
+clk edges (the third tck edge on which the tck side learns of a clk reset,
+and the arrival of a REGACC answer) can then be one edge later.
+
+No code can reach CODE_RESET from every other code by changing one bit,
+because the steps must each change one bit as well. A reset can therefore
+change several bits, and the codes are chosen so that their own mixes are
+harmless instead.
 
 
 Fuse store and boot

@@ -13,12 +13,14 @@ Checks not in CI yet
   checked only on fail maps of up to three words (bounded at depths 9 and
   7), and the full analyzer with four spare rows and two spare columns is
   not proved. The handshake crossing's safety properties hold to depth 56
-  with free clocks. Its progress bounds (a recovery step within 6 rounds,
-  notice within 3, ready again within 8) are checked by the proof only to
-  depth 32, which reaches the first recovery steps and no delivery, and
-  otherwise only by the checker in the simulations. The analyzer instance uses a type of eight rows,
-  below the type table's smallest legal size, because no legal type is that
-  small. The induction helpers name internal signals of tj_bira and
+  with free clocks and a synchronizer model that samples a bus changing in
+  several bits as any mix of old and new bits for a cycle. Its progress
+  bounds (a recovery step within 6 rounds, notice within 3, ready again
+  within 8) are checked by the proof only to depth 32, with plain
+  synchronizers, which reaches the first recovery steps and no delivery,
+  and otherwise only by the checker in the simulations. The analyzer
+  instance uses a type of eight rows, below the type table's smallest legal
+  size, because no legal type is that small. The induction helpers name internal signals of tj_bira and
   tj_sched, so a restructure of either must update them.
 - **Coverage counting.** make coverage runs in CI and counts each RTL line
   and branch once, summed over every instance and parameter variant. In
@@ -148,6 +150,23 @@ Weaknesses found by reasoning
 - **REGACC cut off by a clk reset after its clk side finished.** Whether
   the access then reads back as LOST is not specified, and the tests
   accept either answer.
+- **Handshake recovery with mixed samples.** A side counts three mirrored
+  answers after its reset, on the rule that at most two mirrors from before
+  the reset are still in flight. When both sides are reset close together, a
+  mirror from before the reset can jump from CODE_SECOND to CODE_READY
+  between two samples, and a mixed sample of that jump reads CODE_THIRD. The
+  side then takes all three answers from before its reset, becomes ready
+  while the request of a dropped word is still in its synchronizer, and
+  captures the data register while the next word is written into it. The
+  proofs of ``handshake_mixed`` find this at steps 43 to 45. Only a
+  synchronizer whose bits settle at different edges can produce it, so no
+  simulation shows it. We have no fix yet. By our reasoning more steps would
+  not remove it, because mixes can fill in every code between two stale
+  mirrors, so the recovery needs a different scheme.
+- **Synchronizers in simulation.** tj_sync2 samples every bit on time in
+  simulation, so no test sees a bus sampled as a mix of old and new bits or
+  a synchronizer that settles a cycle late. Only the handshake reset proofs
+  model mixed samples, to depth 56.
 - **Link pipe reset alone.** A link pipe that leaves reset before both of
   its ends enter theirs can join the first beat of one message to the
   second beat of another, and the receiver acts on it until its own reset.
@@ -202,4 +221,8 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-None. Every test, proof, coverage check and mutant row of make ci passes.
+- **formal/handshake_mixed_sync, formal/handshake_mixed_async,
+  formal/handshake_mixed_dst_async.** With a synchronizer model that samples
+  a bus changing in several bits as any mix of old and new bits for a cycle,
+  the handshake delivers a wrong word (a_deliver_data) after resets of both
+  sides, at step 45, 45 and 43. See the handshake recovery weakness above.

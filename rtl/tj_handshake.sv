@@ -23,18 +23,27 @@ module tj_handshake #(
 );
 
   // Each side leaves reset with its recovery code at CODE_RESET and steps it
-  // along a Gray sequence. It moves one step only when the other side mirrors
-  // the current code back, and the other side mirrors only while it holds
-  // nothing in flight. A mirror still in the synchronizers from before the
-  // reset can answer at most the first two steps, so the third answer is
-  // fresh and the other side has dropped every old word by then. No step
-  // depends on a cycle count, so a stopped or slow clock only delays recovery.
-  localparam logic [1:0] CODE_RESET = 2'b00;
-  localparam logic [1:0] CODE_SECOND = 2'b01;
-  localparam logic [1:0] CODE_THIRD = 2'b11;
-  localparam logic [1:0] CODE_READY = 2'b10;
+  // along CODE_SECOND and CODE_THIRD to CODE_READY, setting one more bit at
+  // each step. It moves one step only when the other side mirrors the current
+  // code back, and the other side mirrors only while it holds nothing in
+  // flight. A mirror still in the synchronizers from before the reset can
+  // answer at most the first two steps, so the third answer is fresh and the
+  // other side has dropped every old word by then. No step depends on a cycle
+  // count, so a stopped or slow clock only delays recovery.
+  //
+  // A code can step twice, or fall back to CODE_RESET, between two samples
+  // of the other side, and its bits then cross as a mix of old and new values
+  // for a cycle. The codes are therefore a thermometer and not a Gray count.
+  // Every code but CODE_READY has the top bit clear, so a mix reads as
+  // CODE_READY only when it equals the old or the new code, as if the change
+  // had been sampled a cycle later or earlier.
+  localparam int CODE_W = 3;
+  localparam logic [CODE_W-1:0] CODE_RESET = 3'b000;
+  localparam logic [CODE_W-1:0] CODE_SECOND = 3'b001;
+  localparam logic [CODE_W-1:0] CODE_THIRD = 3'b011;
+  localparam logic [CODE_W-1:0] CODE_READY = 3'b111;
 
-  function automatic logic [1:0] next_code(logic [1:0] code);
+  function automatic logic [CODE_W-1:0] next_code(logic [CODE_W-1:0] code);
     case (code)
       CODE_RESET:  return CODE_SECOND;
       CODE_SECOND: return CODE_THIRD;
@@ -42,12 +51,12 @@ module tj_handshake #(
     endcase
   endfunction
 
-  logic [1:0] src_code_q;
-  logic [1:0] src_code_d;
-  logic [1:0] src_mirror_q;  // destination code, mirrored back
-  logic [1:0] src_mirror_d;
-  logic [1:0] src_peer_code;  // synchronized from the destination
-  logic [1:0] src_peer_mirror;
+  logic [CODE_W-1:0] src_code_q;
+  logic [CODE_W-1:0] src_code_d;
+  logic [CODE_W-1:0] src_mirror_q;  // destination code, mirrored back
+  logic [CODE_W-1:0] src_mirror_d;
+  logic [CODE_W-1:0] src_peer_code;  // synchronized from the destination
+  logic [CODE_W-1:0] src_peer_mirror;
   logic src_peer_recovering;
   logic src_req_q;
   logic src_req_d;
@@ -59,12 +68,12 @@ module tj_handshake #(
   logic src_accept;
   logic src_ack;
 
-  logic [1:0] dst_code_q;
-  logic [1:0] dst_code_d;
-  logic [1:0] dst_mirror_q;  // source code, mirrored back
-  logic [1:0] dst_mirror_d;
-  logic [1:0] dst_peer_code;  // synchronized from the source
-  logic [1:0] dst_peer_mirror;
+  logic [CODE_W-1:0] dst_code_q;
+  logic [CODE_W-1:0] dst_code_d;
+  logic [CODE_W-1:0] dst_mirror_q;  // source code, mirrored back
+  logic [CODE_W-1:0] dst_mirror_d;
+  logic [CODE_W-1:0] dst_peer_code;  // synchronized from the source
+  logic [CODE_W-1:0] dst_peer_mirror;
   logic dst_peer_recovering;
   logic dst_ack_q;
   logic dst_ack_d;
@@ -79,7 +88,7 @@ module tj_handshake #(
   // no recovery step, and the acknowledge as high, so nothing is trusted
   // before the synchronizers hold real samples.
   tj_sync2 #(
-      .WIDTH      (5),
+      .WIDTH      (1 + 2 * CODE_W),
       .RESET_VALUE({1'b1, CODE_READY, CODE_READY}),
       .ASYNC_RESET(SRC_ASYNC_RESET)
   ) u_src_sync (
@@ -165,7 +174,7 @@ module tj_handshake #(
   // The request comes out of reset as high, so the destination mirrors
   // nothing until it has seen the request low.
   tj_sync2 #(
-      .WIDTH      (5),
+      .WIDTH      (1 + 2 * CODE_W),
       .RESET_VALUE({1'b1, CODE_READY, CODE_READY}),
       .ASYNC_RESET(DST_ASYNC_RESET)
   ) u_dst_sync (

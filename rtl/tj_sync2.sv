@@ -10,8 +10,9 @@ module tj_sync2 #(
     output logic [WIDTH-1:0] q_o
 );
 
-  // Bits are synchronized independently, so a bus must be a set of unrelated
-  // levels or a Gray-coded value.
+  // Bits are synchronized independently. A bus whose bits change together
+  // can be sampled as a mix of old and new bits for a cycle, so every such mix
+  // must be harmless to the logic that reads it.
   (* async_reg = "true" *)logic [WIDTH-1:0] meta_q;
   (* async_reg = "true" *)logic [WIDTH-1:0] sync_q;
 

@@ -14,9 +14,9 @@ module tj_handshake_chk #(
     input logic              src_req_q,
     input logic              src_ack,
     input logic              src_peer_recovering,
-    input logic [       1:0] src_code_q,
-    input logic [       1:0] src_mirror_q,
-    input logic [       1:0] src_peer_mirror,
+    input logic [       2:0] src_code_q,
+    input logic [       2:0] src_mirror_q,
+    input logic [       2:0] src_peer_mirror,
     input logic              src_accept,
     input logic [DATA_W-1:0] src_data_q,
     input logic              dst_clk,
@@ -28,13 +28,13 @@ module tj_handshake_chk #(
     input logic              dst_valid_q,
     input logic              dst_req,
     input logic              dst_peer_recovering,
-    input logic [       1:0] dst_code_q,
-    input logic [       1:0] dst_mirror_q,
-    input logic [       1:0] dst_peer_mirror,
+    input logic [       2:0] dst_code_q,
+    input logic [       2:0] dst_mirror_q,
+    input logic [       2:0] dst_peer_mirror,
     input logic              dst_capture
 );
 
-  localparam logic [1:0] CODE_READY = 2'b10;
+  localparam logic [2:0] CODE_READY = 3'b111;
   localparam logic [1:0] LATE_EDGES = 2'd2;  // destination edges that may still see a reset source's request
   localparam logic [2:0] PRESENT_CYCLES = 3'd3;  // destination cycles from acceptance to presentation
 

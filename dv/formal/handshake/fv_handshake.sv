@@ -3,7 +3,8 @@ module fv_handshake #(
     parameter bit SRC_ASYNC_RESET = 1'b0,
     parameter bit DST_ASYNC_RESET = 1'b0,
     parameter bit RESETS          = 1'b1,  // either side may be reset after the start
-    parameter bit FREE_CLOCKS     = 1'b0   // clocks may stop or run at any ratio
+    parameter bit FREE_CLOCKS     = 1'b0,  // clocks may stop or run at any ratio
+    parameter bit MIXED_SAMPLES   = 1'b0   // synchronizer model that samples changing buses mixed
 ) (
     input logic       src_clk,
     input logic       src_rst_n,
@@ -15,13 +16,16 @@ module fv_handshake #(
     input logic       check_rst   // clears the records below, at the start only
 );
 
-  localparam int LATE_EDGES = 2;  // destination edges that may still see a reset source's request
-  localparam int PRESENT_CYCLES = 3;  // destination cycles from acceptance to presentation
+  // A mixed sample can hold back every bit of one field for a cycle, so with
+  // MIXED_SAMPLES each bound below that counts synchronizer edges gets one more.
+  localparam int LATE_EDGES = MIXED_SAMPLES ? 3 : 2;  // destination edges that may still see a reset source's request
+  localparam int PRESENT_CYCLES = MIXED_SAMPLES ? 4 : 3;  // destination cycles from acceptance to presentation
+  localparam int VOID_EDGES = MIXED_SAMPLES ? 3 : 2;  // source edges a destination reset takes to stop acceptance
   localparam int STEP_ROUNDS = 6;  // rounds a recovery step may take
   localparam int NOTICE_ROUNDS = 3;  // rounds until both sides see the other ready
   localparam int READY_ROUNDS = 8;  // rounds from a delivery until the source is ready
 
-  localparam logic [1:0] CODE_READY = 2'b10;
+  localparam logic [2:0] CODE_READY = 3'b111;
 
   logic src_ready;
   logic src_done;
@@ -104,7 +108,7 @@ module fv_handshake #(
   logic [3:0] dst_epoch_q;
   logic [3:0] dst_epoch_seen_q;
   logic reset_since;  // a reset since the previous destination edge
-  logic [1:0] late_q;  // destination edges since the last source reset, saturating
+  logic [2:0] late_q;  // destination edges since the last source reset, saturating
   logic src_held;  // source state held in reset
   logic dst_held;
 
@@ -163,11 +167,11 @@ module fv_handshake #(
     epoch_seen_q <= epoch_q;
     dst_epoch_seen_q <= dst_epoch_q;
     if (check_rst) begin
-      late_q <= 2'd3;
+      late_q <= '1;
     end else if (epoch_q != epoch_seen_q) begin
-      late_q <= 2'd1;
-    end else if (late_q != 2'd3) begin
-      late_q <= late_q + 2'd1;
+      late_q <= 3'd1;
+    end else if (late_q != '1) begin
+      late_q <= late_q + 3'd1;
     end
   end
 
@@ -191,13 +195,14 @@ module fv_handshake #(
 
   // PRESENTATION
   // A word counts from its acceptance until it is presented, unless its
-  // source is reset or the destination is reset after the second source edge
-  // before the acceptance. A reset that early reaches the source's
+  // source is reset or the destination is reset after the VOID_EDGES-th source
+  // edge before the acceptance. A reset that late reaches the source's
   // synchronizer too late to stop the acceptance, and the word is dropped.
   logic word_toggle_q;  // flips at each acceptance
   logic presented_toggle_q;  // follows word_toggle_q once the word is presented or void
-  logic [3:0] dst_epoch_first_q;  // destination epoch at the last two source edges
+  logic [3:0] dst_epoch_first_q;  // destination epoch at the last three source edges
   logic [3:0] dst_epoch_second_q;
+  logic [3:0] dst_epoch_third_q;
   logic [3:0] word_dst_epoch_q;
   logic word_void;
   logic word_waiting;
@@ -206,11 +211,12 @@ module fv_handshake #(
   always_ff @(posedge src_clk) begin
     dst_epoch_first_q  <= dst_epoch_q;
     dst_epoch_second_q <= dst_epoch_first_q;
+    dst_epoch_third_q  <= dst_epoch_second_q;
     if (check_rst) begin
       word_toggle_q <= 1'b0;
     end else if (accept) begin
       word_toggle_q <= !word_toggle_q;
-      word_dst_epoch_q <= dst_epoch_second_q;
+      word_dst_epoch_q <= VOID_EDGES == 3 ? dst_epoch_third_q : dst_epoch_second_q;
     end
   end
 
@@ -280,8 +286,8 @@ module fv_handshake #(
   // Rounds in which the destination presents a word are not counted, because
   // it mirrors nothing then and waits on its user. Once both codes are at
   // CODE_READY, both sides must see the other as ready within NOTICE_ROUNDS.
-  logic [1:0] src_code_seen_q;
-  logic [1:0] dst_code_seen_q;
+  logic [2:0] src_code_seen_q;
+  logic [2:0] dst_code_seen_q;
   logic step_stall;
   logic [2:0] src_step_wait_q;  // rounds since the source code last moved
   logic [2:0] dst_step_wait_q;
@@ -371,7 +377,7 @@ module fv_handshake #(
         a_notice_in_time : assert (notice_wait_q < NOTICE_ROUNDS);
       end
       c_word_done : cover (src_done && taken == 3'd1);
-      c_word_after_resets : cover (deliver && RESETS && late_q == 2'd3 && taken == 3'd0);
+      c_word_after_resets : cover (deliver && RESETS && late_q > LATE_EDGES && taken == 3'd0);
       c_present_slowest : cover (present && present_wait_q == PRESENT_CYCLES);
       if (!FREE_CLOCKS) begin
         c_step_slowest : cover (src_step_wait_q == STEP_ROUNDS - 1 || dst_step_wait_q == STEP_ROUNDS - 1);
