@@ -2566,12 +2566,20 @@ write was acknowledged. STALE is 1 in any of these cases:
 - no copy has arrived since the TAP reset or since a clk reset cut a request
   off
 - a write of an earlier Update-DR to this cluster has not yet been followed
-  by a copy taken after it
+  by a copy taken after it, and the mask of the latest such write differs
+  from the mask in the copy in a bit below N_MEMS
 
-With STALE = 0 the mask includes every NETWORK write of an earlier Update-DR
-to the cluster since the last clk reset. A copy takes about five tck cycles at 50 MHz tck and 400 MHz
-clk, plus the time of the writes it carries, so a tester polls STALE rather
-than counting cycles.
+Bits of absent memories are not compared, because the copy always shows them
+as zero. A write that repeats the mask in the copy leaves STALE at 0, so a
+tester can poll with back-to-back scans that shift in the mask it expects,
+with no Run-Test/Idle cycles between them, and sees STALE fall once that mask
+is in force. The scans still write ENABLE[c] each time.
+
+With STALE = 0 the latest NETWORK write of an earlier Update-DR to the
+cluster since the last clk reset was made before the copy was taken, or
+writes the mask that the copy shows in the bits of present memories. A copy
+takes about five tck cycles at 50 MHz tck and 400 MHz clk, plus the time of
+the writes it carries, so a tester polls STALE rather than counting cycles.
 
 Clock crossing
 ~~~~~~~~~~~~~~

@@ -143,10 +143,6 @@ Weaknesses found by reasoning
   either case.
 - **Analyzer load after finish.** What a lane load does between finish and
   result_valid is not specified. The analyzer proof assumes none comes.
-- **NETWORK polling.** Every NETWORK scan with a SIB open writes ENABLE
-  again, so back-to-back polling scans keep STALE at 1. With 24 tck cycles
-  in Run-Test/Idle between scans the written mask is seen. The
-  specification does not state a minimum gap yet.
 - **REGACC cut off by a clk reset after its clk side finished.** Whether
   the access then reads back as LOST is not specified, and the tests
   accept either answer.

@@ -2,7 +2,8 @@
 module tj_tap
   import tj_pkg::*;
 #(
-    parameter int N_CLUSTERS = 2
+    parameter int N_CLUSTERS = 2,
+    parameter int N_MEMS     = MAX_MEMS  // memories per cluster
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -155,7 +156,8 @@ module tj_tap
 
   // SEGMENT NETWORK
   tj_tap_net #(
-      .N_CLUSTERS(N_CLUSTERS)
+      .N_CLUSTERS(N_CLUSTERS),
+      .N_MEMS    (N_MEMS)
   ) u_net (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -2,7 +2,8 @@
 module tj_tap_net
   import tj_pkg::*;
 #(
-    parameter int N_CLUSTERS = 2
+    parameter int N_CLUSTERS = 2,
+    parameter int N_MEMS     = MAX_MEMS  // memories per cluster
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -25,6 +26,7 @@ module tj_tap_net
   localparam int SEG_W = MAX_MEMS + NET_STATUS_W + 1;
 
   localparam int TAG_W = 2;
+  localparam logic [MAX_MEMS-1:0] PRESENT = MAX_MEMS'((64'd1 << N_MEMS) - 64'd1);
   localparam int INDEX_W = N_CLUSTERS > 1 ? $clog2(N_CLUSTERS) : 1;
 
   typedef logic [N_CLUSTERS-1:0][MAX_MEMS-1:0] masks_t;
@@ -62,6 +64,7 @@ module tj_tap_net
   logic                                   snapshot_ok_q;  // a snapshot arrived since reset or loss
   logic       [     TAG_W-1:0]            tag_q;
   logic       [N_CLUSTERS-1:0]            written;
+  logic       [N_CLUSTERS-1:0]            changes;  // last write differs from the copy
   logic       [N_CLUSTERS-1:0]            stale;
   request_t                               request;
 
@@ -133,7 +136,15 @@ module tj_tap_net
   // WRITES AND SNAPSHOTS
   // A segment updates its mask only if its SIB was open for the whole scan.
   assign written = select && update ? sib_q : '0;
-  assign stale = pending_q | in_flight_q | {N_CLUSTERS{!snapshot_ok_q}};
+
+  // A write that repeats the copy's mask leaves the copy fresh, so a tester
+  // polling with back-to-back scans sees STALE fall once its mask is in force.
+  // Bits of absent memories read as zero and are left out.
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_changes
+    assign changes[c] = ((pending_mask_q[c] ^ snapshot.enable[c]) & PRESENT) != '0;
+  end
+
+  assign stale = (pending_q | in_flight_q) & changes | {N_CLUSTERS{!snapshot_ok_q}};
   assign resp_match = resp_dst_valid && outstanding_q && snapshot.tag == tag_q;
 
   // Requests run back to back while NETWORK is selected, so the segments
@@ -150,7 +161,9 @@ module tj_tap_net
   // A clk reset reaches this side as the crossing's peer reset flag, at the
   // latest on the third tck edge after it. Writes taken before then belong to the
   // registers that the reset has cleared, so they are dropped and never made
-  // after it, and the copy counts as stale until a new one arrives.
+  // after it, and the copy counts as stale until a new one arrives. The flag
+  // also ends a request whose word was already acknowledged, because its copy
+  // can be lost in the reset and would otherwise be waited for forever.
   assign clk_reset_new = req_src_peer_rst && !clk_reset_q;
 
   always_ff @(posedge tck or negedge trst_n) begin
@@ -190,7 +203,7 @@ module tj_tap_net
           outstanding_q <= 1'b0;
           in_flight_q   <= '0;
           snapshot_ok_q <= 1'b1;
-        end else if (outstanding_q && req_src_drop) begin
+        end else if (outstanding_q && (req_src_drop || req_src_peer_rst)) begin
           outstanding_q <= 1'b0;
           in_flight_q   <= '0;
           snapshot_ok_q <= 1'b0;

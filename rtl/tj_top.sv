@@ -239,7 +239,8 @@ module tj_top
   // TAP
   if (HAS_TAP) begin : g_tap
     tj_tap #(
-        .N_CLUSTERS(N_CLUSTERS)
+        .N_CLUSTERS(N_CLUSTERS),
+        .N_MEMS    (N_MEMS)
     ) u_tap (
         .clk   (clk),
         .rst_n (rst_n),

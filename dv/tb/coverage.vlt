@@ -22,6 +22,6 @@ coverage_off -file "*rtl/tj_hub_link.sv" -lines 176
 coverage_off -file "*rtl/tj_rchain.sv" -lines 201
 coverage_off -file "*rtl/tj_regs.sv" -lines 522
 coverage_off -file "*rtl/tj_sched_time.sv" -lines 151
-coverage_off -file "*rtl/tj_tap.sv" -lines 90
-coverage_off -file "*rtl/tj_tap_net.sv" -lines 311
+coverage_off -file "*rtl/tj_tap.sv" -lines 91
+coverage_off -file "*rtl/tj_tap_net.sv" -lines 324
 coverage_off -file "*rtl/tj_tap_regacc.sv" -lines 269

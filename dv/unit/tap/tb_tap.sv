@@ -3,6 +3,7 @@ module tb_tap;
   import tj_pkg::*;
 
   localparam int N_CLUSTERS = 3;
+  localparam int N_MEMS = 24;  // bits 31:24 of a mask are absent memories
   localparam int CLK_HALF = 1;
   localparam int TCK_HALF = 8;  // 400 MHz against 50 MHz
 
@@ -16,6 +17,7 @@ module tb_tap;
   localparam bit [31:0] IDCODE = 32'h1544_A001;
   localparam int REGACC_LEN = 52;
   localparam int SEG_LEN = 49;
+  localparam bit [MAX_MEMS-1:0] PRESENT = MAX_MEMS'((64'd1 << N_MEMS) - 64'd1);
 
   // responder register map
   localparam bit [15:0] RESP_ID_ADDR = 16'h0000;
@@ -59,7 +61,8 @@ module tb_tap;
   tj_net_if #(.N_CLUSTERS(N_CLUSTERS)) net ();
 
   tj_tap #(
-      .N_CLUSTERS(N_CLUSTERS)
+      .N_CLUSTERS(N_CLUSTERS),
+      .N_MEMS    (N_MEMS)
   ) u_tap (
       .clk   (clk),
       .rst_n (rst_n),
@@ -172,7 +175,7 @@ module tb_tap;
     if (!rst_n) begin
       net_ack      <= 1'b0;
       net_active   <= 1'b0;
-      enable_value <= '1;
+      enable_value <= {N_CLUSTERS{PRESENT}};
     end else begin
       net_ack <= 1'b0;
       if (net.wr_req && !net_active && !net_ack) begin
@@ -185,7 +188,7 @@ module tb_tap;
           net_active <= 1'b0;
           net_ack    <= 1'b1;
           if (int'(net.wr_cluster) < N_CLUSTERS) begin
-            enable_value[net.wr_cluster] <= net.wr_mask;
+            enable_value[net.wr_cluster] <= net.wr_mask & PRESENT;
             net_writes[net.wr_cluster]   <= net_writes[net.wr_cluster] + 1;
           end else begin
             fail($sformatf("ENABLE write to absent cluster %0d", net.wr_cluster));
@@ -305,14 +308,16 @@ module tb_tap;
       if (captured != IR_CAPTURED) fail($sformatf("IR captured %b, expected %b", captured, IR_CAPTURED));
     endtask
 
-    task scan_dr(input bit data_in[], output bit data_out[]);
-      if (state != RUN_TEST_IDLE) fail("DR scan not started from Run-Test/Idle");
+    // With chain set the scan stops in Update-DR, and the next one goes on
+    // from there to Select-DR-Scan with no Run-Test/Idle cycle between them.
+    task scan_dr(input bit data_in[], output bit data_out[], input bit chain = 1'b0);
+      if (state != RUN_TEST_IDLE && state != UPDATE_DR) fail("DR scan not started from Run-Test/Idle or Update-DR");
       move(1'b1);
       move(1'b0);
       move(1'b0);
       shift_bits(data_in, data_out);
       move(1'b1);
-      move(1'b0);
+      if (!chain) move(1'b0);
     endtask
 
     // REGACC
@@ -358,7 +363,7 @@ module tb_tap;
     // Scan position 0 is SIB 0. An open SIB c is followed by its 49 segment bits.
     task net_scan(input bit [N_CLUSTERS-1:0] open_now, input bit [N_CLUSTERS-1:0] open_next,
                   input bit [N_CLUSTERS-1:0][MAX_MEMS-1:0] masks, output bit [N_CLUSTERS-1:0] sib_out,
-                  output bit [N_CLUSTERS-1:0][SEG_LEN-1:0] segments);
+                  output bit [N_CLUSTERS-1:0][SEG_LEN-1:0] segments, input bit chain = 1'b0);
       bit data_in[];
       bit data_out[];
       int length = N_CLUSTERS;
@@ -373,7 +378,7 @@ module tb_tap;
           position += SEG_LEN;
         end
       end
-      scan_dr(data_in, data_out);
+      scan_dr(data_in, data_out, chain);
       position = 0;
       segments = '0;
       for (int c = 0; c < N_CLUSTERS; c++) begin
@@ -535,7 +540,8 @@ module tb_tap;
     masks[2] = 32'h0F0F_0F0F;
     jtag.net_scan(3'b101, 3'b100, masks, sib_out, segments);
     jtag.idle(40);
-    if (enable_value[0] != 32'h0000_00F0 || enable_value[2] != 32'h0F0F_0F0F) fail("ENABLE masks not written");
+    if (enable_value[0] != 32'h0000_00F0 || enable_value[2] != (32'h0F0F_0F0F & PRESENT))
+      fail("ENABLE masks not written");
     if (net_writes[1] != writes_before[1]) fail("cluster 1 written with its SIB closed");
     status_value[2] = NET_STATUS_W'($urandom);
     jtag.idle(40);
@@ -553,7 +559,50 @@ module tb_tap;
     jtag.idle(40);
     jtag.net_scan(3'b010, 3'b000, masks, sib_out, segments);
     check_segment(1, segments[1], 1'b1);
-    if (segments[1][MAX_MEMS-1:0] != 32'h1234_0000) fail("cluster 1 mask not read back");
+    if (segments[1][MAX_MEMS-1:0] != (32'h1234_0000 & PRESENT)) fail("cluster 1 mask not read back");
+  endtask
+
+  // Back-to-back polling scans with no Run-Test/Idle cycle between them.
+  // Cluster 0 is written with the mask it holds and must read fresh from the
+  // first scan after a copy, cluster 2 gets a new mask with absent bits set,
+  // which is stale at the next capture and fresh once a copy shows it.
+  task automatic test_network_poll();
+    localparam int SCANS = 12;
+    localparam int FRESH_BY = 3;  // scan that must see the new mask fresh
+    bit [N_CLUSTERS-1:0] sib_out;
+    bit [N_CLUSTERS-1:0][SEG_LEN-1:0] segments;
+    bit [N_CLUSTERS-1:0][MAX_MEMS-1:0] masks;
+    bit [MAX_MEMS-1:0] new_mask;
+    int unsigned writes_before;
+    int fresh_from = -1;
+    jtag.load_ir(IR_NETWORK);
+    jtag.net_scan('0, 3'b101, '0, sib_out, segments);
+    jtag.idle(40);
+
+    do new_mask = $urandom | ~PRESENT; while (((new_mask ^ enable_value[2]) & PRESENT) == '0);
+    masks = '0;
+    masks[0] = enable_value[0];
+    masks[2] = new_mask;
+    writes_before = net_writes[2];
+    for (int n = 0; n < SCANS; n++) begin
+      bit stale0;
+      bit stale2;
+      jtag.net_scan(3'b101, 3'b101, masks, sib_out, segments, 1'b1);
+      stale0 = segments[0][SEG_LEN-1];
+      stale2 = segments[2][SEG_LEN-1];
+      check_segment(0, segments[0], 1'b1);
+      check_segment(2, segments[2], n == 0 || n >= FRESH_BY);
+      if (n == 1 && !stale2) fail("segment 2 fresh right after a write that changes its mask");
+      if (!stale2 && n > 0 && fresh_from < 0) fresh_from = n;
+      if (n > 1 && !stale2 && segments[2][MAX_MEMS-1:0] != (new_mask & PRESENT)) begin
+        fail($sformatf("segment 2 fresh with mask %h before the new mask %h", segments[2][MAX_MEMS-1:0], new_mask));
+      end
+      if (stale0) note($sformatf("scan %0d: segment 0 stale", n));
+    end
+    jtag.move(1'b0);
+    note($sformatf("segment 2 fresh again from scan %0d", fresh_from));
+    if (enable_value[2] != (new_mask & PRESENT)) fail("polled mask not written");
+    if (net_writes[2] == writes_before) fail("polling scans made no ENABLE write");
   endtask
 
   // TRST with tck stopped, in the middle of a slow access
@@ -713,13 +762,14 @@ module tb_tap;
     jtag.move(1'b0);
 
     case (name)
-      "idcode":    test_idcode();
-      "bypass":    test_bypass();
-      "regacc":    test_regacc();
-      "network":   test_network();
-      "trst":      test_trst();
-      "clk_reset": test_clk_reset();
-      default:     fail($sformatf("unknown test %s", name));
+      "idcode":       test_idcode();
+      "bypass":       test_bypass();
+      "regacc":       test_regacc();
+      "network":      test_network();
+      "network_poll": test_network_poll();
+      "trst":         test_trst();
+      "clk_reset":    test_clk_reset();
+      default:        fail($sformatf("unknown test %s", name));
     endcase
 
     jtag.idle(4);
