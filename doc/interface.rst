@@ -2524,8 +2524,23 @@ the third rising edge of tck after the first clk edge of the reset (see
 access started before that edge counts as in flight. If it has not yet
 reached the clk domain, it is reported as cut off (DONE, ERROR and LOST set)
 at that edge. An access started on that edge or later waits and is performed
-once, after the recovery. A REGACC access and an APB access to one register have the outcome
-of their order of service (see `Requests that meet`_).
+once, after the recovery.
+
+An access in flight reads as finished only if its answer reached the tck
+side before the first clk edge of the reset. Otherwise it is reported as cut
+off, also when the register port had already acknowledged it and a write had
+been made. The answer enters the response crossing on the clk edge after the
+one that samples the acknowledge, and it reaches the tck side on the third
+rising edge of tck after that, or on the fourth when a synchronizer settles
+late. BUSY stays set for two more tck cycles while the tck side watches for a
+clk reset, and a reset seen in that time also cuts the access off. Counted
+from the clk edge that samples the acknowledge, a reset whose first clk edge
+comes before the third rising edge of tck always cuts the access off, and one
+that comes after the seventh never does. Between the two, either outcome can
+be reported.
+
+A REGACC access and an APB access to one register have the outcome of their
+order of service (see `Requests that meet`_).
 
 NETWORK
 ~~~~~~~

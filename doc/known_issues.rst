@@ -143,9 +143,6 @@ Weaknesses found by reasoning
   either case.
 - **Analyzer load after finish.** What a lane load does between finish and
   result_valid is not specified. The analyzer proof assumes none comes.
-- **REGACC cut off by a clk reset after its clk side finished.** Whether
-  the access then reads back as LOST is not specified, and the tests
-  accept either answer.
 - **Handshake recovery with mixed samples.** A side counts three mirrored
   answers after its reset, on the rule that at most two mirrors from before
   the reset are still in flight. When both sides are reset close together, a

@@ -21,7 +21,7 @@ Unit and model tests
 
    * - Test
      - What it checks
-   * - tb_bira (seven runs)
+   * - tb_bira (eight runs)
      - Every string, zero to four rows and zero to two columns, bad and committed spares, committed
        spares that fail, words with more failing bits than spare columns, back-to-back words on one
        row, early exit, verify classification and reset mid-stream. Repairs equal the model's, the
@@ -35,7 +35,9 @@ Unit and model tests
      - IDCODE, BYPASS, REGACC accesses and refusals, the SIB network, TRST with tck stopped and clk
        resets during a write. Back-to-back NETWORK scans with no Run-Test/Idle cycle between them,
        where a cluster written with its own mask stays fresh and one given a new mask is stale at
-       the next capture and fresh once a copy shows it.
+       the next capture and fresh once a copy shows it. A REGACC read cut by a clk reset 1 to 81
+       clk cycles after its acknowledge, LOST before the third tck edge and finished after the
+       seventh.
 
 Top-level tests
 ---------------
@@ -279,7 +281,7 @@ an RTL edit above an exclusion must move it. Every exclusion is listed here.
    * - tj_boot_check.sv, tj_diag.sv, tj_fuse_seq.sv, tj_group_seq.sv, tj_hub_chain.sv,
        tj_hub_link.sv, tj_rchain.sv, tj_regs.sv, tj_sched_time.sv, tj_tap.sv, tj_tap_net.sv,
        tj_tap_regacc.sv
-     - 230, 250, 281, 640, 282, 176, 201, 533, 106, 91, 324, 257
+     - 230, 250, 281, 640, 282, 176, 201, 533, 106, 91, 324, 298
      - Default arm of a state machine's case statement. Every state register is reset and is
        only ever assigned named states, so the arm needs an encoding the state type does not use.
    * - tj_fuse_write.sv

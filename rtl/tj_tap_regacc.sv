@@ -28,6 +28,7 @@ module tj_tap_regacc
   localparam int DATA_LSB = ADDR_LSB + APB_ADDR_W;
 
   localparam int TAG_W = 2;
+  localparam logic [1:0] CONFIRM_LAST = 2'd1;  // report on the second edge after the answer
   localparam int REQ_W = TAG_W + 1 + APB_ADDR_W + APB_DATA_W;
   localparam int ANSWER_W = TAG_W + 1 + APB_DATA_W;
 
@@ -55,7 +56,11 @@ module tj_tap_regacc
   logic       [      DR_W-1:0] shift_q;
   logic                        busy_at_capture_q;
   logic                        staged_q;  // access taken, not yet in the crossing
-  logic                        outstanding_q;  // in the crossing, answer not yet back
+  logic                        outstanding_q;  // in the crossing, not yet reported
+  logic                        answered_q;  // answer taken, waiting out the reset flag
+  logic       [           1:0] confirm_q;  // tck edges waited since the answer
+  logic                        answer_error_q;
+  logic       [APB_DATA_W-1:0] answer_rdata_q;
   logic       [     TAG_W-1:0] tag_q;
   request_t                    stage_q;
   logic                        done_q;
@@ -65,6 +70,7 @@ module tj_tap_regacc
   logic       [APB_DATA_W-1:0] report_data_q;
   logic                        busy;
   logic                        start;
+  logic                        cut_off;
 
   // CROSSING SIGNALS
   logic                        req_src_ready;
@@ -127,6 +133,13 @@ module tj_tap_regacc
   // before the reset, so it is reported lost rather than made afterwards.
   assign clk_reset_new = req_src_peer_rst && !clk_reset_q;
 
+  // An answer can come out of the response synchronizer after a clk reset has
+  // begun, and the reset flag can take two more edges to get through. The
+  // answer is therefore held for two tck edges, and a flag seen before then
+  // reports the access lost, so a finished report always means no clk reset
+  // came before the answer arrived.
+  assign cut_off = outstanding_q && (req_src_peer_rst || req_src_drop);
+
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       clk_reset_q <= 1'b0;
@@ -140,6 +153,10 @@ module tj_tap_regacc
       busy_at_capture_q <= 1'b0;
       staged_q          <= 1'b0;
       outstanding_q     <= 1'b0;
+      answered_q        <= 1'b0;
+      confirm_q         <= '0;
+      answer_error_q    <= 1'b0;
+      answer_rdata_q    <= '0;
       tag_q             <= '0;
       stage_q           <= '0;
       done_q            <= 1'b0;
@@ -152,6 +169,8 @@ module tj_tap_regacc
       busy_at_capture_q <= 1'b0;
       staged_q          <= 1'b0;
       outstanding_q     <= 1'b0;
+      answered_q        <= 1'b0;
+      confirm_q         <= '0;
       stage_q           <= '0;
       done_q            <= 1'b0;
       error_q           <= 1'b0;
@@ -178,16 +197,26 @@ module tj_tap_regacc
       end else if (req_src_accept) begin
         staged_q      <= 1'b0;
         outstanding_q <= 1'b1;
-      end else if (resp_match) begin
+      end else if (cut_off) begin
         outstanding_q <= 1'b0;
-        done_q        <= 1'b1;
-        error_q       <= resp_dst_data.error;
-        report_data_q <= resp_dst_data.rdata;
-      end else if (outstanding_q && req_src_drop) begin
-        outstanding_q <= 1'b0;
+        answered_q    <= 1'b0;
         done_q        <= 1'b1;
         error_q       <= 1'b1;
         lost_q        <= 1'b1;
+      end else if (answered_q) begin
+        confirm_q <= confirm_q + 1'b1;
+        if (confirm_q == CONFIRM_LAST) begin
+          outstanding_q <= 1'b0;
+          answered_q    <= 1'b0;
+          done_q        <= 1'b1;
+          error_q       <= answer_error_q;
+          report_data_q <= answer_rdata_q;
+        end
+      end else if (resp_match) begin
+        answered_q     <= 1'b1;
+        confirm_q      <= '0;
+        answer_error_q <= resp_dst_data.error;
+        answer_rdata_q <= resp_dst_data.rdata;
       end else if (staged_q && clk_reset_new) begin
         staged_q <= 1'b0;
         done_q   <= 1'b1;

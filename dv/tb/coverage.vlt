@@ -24,4 +24,4 @@ coverage_off -file "*rtl/tj_regs.sv" -lines 522
 coverage_off -file "*rtl/tj_sched_time.sv" -lines 151
 coverage_off -file "*rtl/tj_tap.sv" -lines 91
 coverage_off -file "*rtl/tj_tap_net.sv" -lines 324
-coverage_off -file "*rtl/tj_tap_regacc.sv" -lines 269
+coverage_off -file "*rtl/tj_tap_regacc.sv" -lines 298

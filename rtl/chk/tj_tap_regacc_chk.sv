@@ -16,6 +16,7 @@ module tj_tap_regacc_chk
     input logic                  staged_q,
     input logic                  outstanding_q,
     input logic                  done_q,
+    input logic                  lost_q,
     input logic                  resp_match,
     input logic                  start
 );
@@ -73,6 +74,31 @@ module tj_tap_regacc_chk
   assert property (@(posedge clk) disable iff (!rst_n) req |-> taken_since_reset && req_dst_valid)
   else $error("tj_tap_regacc_chk: register request without a word from the crossing");
 
+  // CUT OFF AFTER THE CLK SIDE FINISHED
+  // clk resets are counted from their first edge. An access may be reported
+  // finished only if no clk reset began between its start and the tck edge
+  // that took its answer, even when the register port had acknowledged it.
+  // verilator lint_off PROCASSINIT
+  logic [3:0] clk_resets_q = '0;
+  logic       clk_in_reset_q = 1'b0;
+  logic [3:0] start_resets_q = '0;
+  logic [3:0] answer_resets_q = '0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    clk_in_reset_q <= !rst_n;
+    if (!rst_n && !clk_in_reset_q) clk_resets_q <= clk_resets_q + 4'd1;
+  end
+
+  always @(posedge tck) begin
+    if (start) start_resets_q <= clk_resets_q;
+    if (resp_match) answer_resets_q <= clk_resets_q;
+  end
+
+  a_finished_before_clk_reset :
+  assert property (@(posedge tck) disable iff (tck_off) $rose(done_q) && !lost_q |-> answer_resets_q == start_resets_q)
+  else $error("tj_tap_regacc_chk: access reported finished although a clk reset began before its answer arrived");
+
   // TCK SIDE FLAGS
   a_one_phase :
   assert property (@(posedge tck) disable iff (tck_off) !(staged_q && outstanding_q))
@@ -107,6 +133,7 @@ bind tj_tap_regacc tj_tap_regacc_chk u_tap_regacc_chk (
     .staged_q     (staged_q),
     .outstanding_q(outstanding_q),
     .done_q       (done_q),
+    .lost_q       (lost_q),
     .resp_match   (resp_match),
     .start        (start)
 );

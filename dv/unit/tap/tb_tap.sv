@@ -741,6 +741,86 @@ module tb_tap;
     end
   endtask
 
+  // TCK EDGES
+  // Times of the rising tck edges, for placing a clk reset against them
+  realtime tck_rises[$];
+
+  always @(posedge pins.tck) tck_rises.push_back($realtime);
+
+  // Time of the n-th rising tck edge strictly after a time, waiting for it if needed
+  task automatic tck_rise_after(realtime after, int n, output realtime at);
+    forever begin
+      int seen = 0;
+      foreach (tck_rises[i]) begin
+        if (tck_rises[i] > after) begin
+          seen++;
+          if (seen == n) begin
+            at = tck_rises[i];
+            return;
+          end
+        end
+      end
+      @(posedge pins.tck);
+      #0;
+    end
+  endtask
+
+  // A read whose register port has answered is cut by a clk reset placed
+  // 0 to 80 clk cycles after the acknowledge. A reset whose first edge comes
+  // before the third rising tck edge after the acknowledge must give LOST, one
+  // after the seventh the finished read. The bound checker judges every case
+  // against the tck edge that took the answer.
+  task automatic test_regacc_cut();
+    regacc_result_t result;
+    int lost_count = 0;
+    int finished_count = 0;
+    jtag.load_ir(IR_REGACC);
+    for (int offset = 0; offset <= 80; offset += 4) begin
+      bit [31:0] value = $urandom;
+      realtime ack_at;
+      realtime reset_at;
+      realtime third;
+      realtime seventh;
+      string what;
+      jtag.regacc_access(1'b1, RESP_RW_BASE + 16'h8, value, result);
+      expect_result(result, 1'b0, 1'b0, 32'h0, "write before the cut");
+      jtag.regacc_scan(1'b1, 1'b0, RESP_RW_BASE + 16'h8, '0, result);
+      fork
+        jtag.idle(40);
+        begin
+          do @(posedge clk); while (!reg_ack);
+          ack_at = $realtime;
+          repeat (offset) @(posedge clk);
+          @(negedge clk);
+          rst_n = 1'b0;
+          @(posedge clk);
+          reset_at = $realtime;
+          @(negedge clk);
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      tck_rise_after(ack_at, 3, third);
+      tck_rise_after(ack_at, 7, seventh);
+      jtag.regacc_wait(result);
+      what = $sformatf("read cut %0d clk cycles after its ack", offset + 1);
+      if (reset_at < third) begin
+        expect_result(result, 1'b1, 1'b1, 32'h0, what);
+      end else if (reset_at > seventh) begin
+        expect_result(result, 1'b0, 1'b0, value, what);
+      end else if (result.lost) begin
+        expect_result(result, 1'b1, 1'b1, 32'h0, what);
+      end else begin
+        expect_result(result, 1'b0, 1'b0, value, what);
+      end
+      if (result.lost) lost_count++;
+      else finished_count++;
+      jtag.idle(30);
+    end
+    note($sformatf("cut reads: %0d lost, %0d finished", lost_count, finished_count));
+    if (lost_count == 0 || finished_count == 0) fail("the cuts did not reach both outcomes");
+  endtask
+
   // MAIN
   initial begin
     string name;
@@ -767,6 +847,7 @@ module tb_tap;
       "regacc":       test_regacc();
       "network":      test_network();
       "network_poll": test_network_poll();
+      "regacc_cut":   test_regacc_cut();
       "trst":         test_trst();
       "clk_reset":    test_clk_reset();
       default:        fail($sformatf("unknown test %s", name));
