@@ -310,19 +310,24 @@ module tb_tap;
 
     // With chain set the scan stops in Update-DR, and the next one goes on
     // from there to Select-DR-Scan with no Run-Test/Idle cycle between them.
-    task scan_dr(input bit data_in[], output bit data_out[], input bit chain = 1'b0);
+    // With pause set the scan waits that many cycles in Pause-DR before Update-DR.
+    task scan_dr(input bit data_in[], output bit data_out[], input bit chain = 1'b0, input int pause = 0);
       if (state != RUN_TEST_IDLE && state != UPDATE_DR) fail("DR scan not started from Run-Test/Idle or Update-DR");
       move(1'b1);
       move(1'b0);
       move(1'b0);
       shift_bits(data_in, data_out);
+      if (pause > 0) begin
+        repeat (pause) move(1'b0);
+        move(1'b1);
+      end
       move(1'b1);
       if (!chain) move(1'b0);
     endtask
 
     // REGACC
     task regacc_scan(input bit go, input bit write, input bit [15:0] addr, input bit [31:0] data,
-                     output regacc_result_t result);
+                     output regacc_result_t result, input int pause = 0);
       bit data_in [] = new[REGACC_LEN];
       bit data_out[];
       foreach (data_in[i]) data_in[i] = 1'b0;
@@ -330,7 +335,7 @@ module tb_tap;
       data_in[1] = write;
       for (int i = 0; i < 16; i++) data_in[4+i] = addr[i];
       for (int i = 0; i < 32; i++) data_in[20+i] = data[i];
-      scan_dr(data_in, data_out);
+      scan_dr(data_in, data_out, 1'b0, pause);
       result.busy  = data_out[0];
       result.done  = data_out[1];
       result.error = data_out[2];
@@ -487,11 +492,12 @@ module tb_tap;
     jtag.regacc_access(1'b1, RESP_ID_ADDR, 32'h1234_5678, result);
     expect_result(result, 1'b1, 1'b0, 32'h0, "read-only write");
 
-    // a go while busy starts nothing
+    // a go while busy starts nothing, also when the access ends in Pause-DR
+    // before the Update-DR of the scan that saw it busy
     reg_delay = 400;
     accesses  = reg_accesses;
     jtag.regacc_scan(1'b1, 1'b1, RESP_RW_BASE, 32'h0000_00A1, result);
-    jtag.regacc_scan(1'b1, 1'b1, RESP_RW_BASE + 16'h8, 32'h0000_00B2, ignored);
+    jtag.regacc_scan(1'b1, 1'b1, RESP_RW_BASE + 16'h8, 32'h0000_00B2, ignored, 100);
     if (!ignored.busy) fail("second scan did not see the first access busy");
     jtag.regacc_wait(result);
     expect_result(result, 1'b0, 1'b0, 32'h0, "slow write");
