@@ -303,11 +303,25 @@ Instance
 
 The harness (``fv_chain``) connects tj_rchain to three tj_collar instances
 through the command bus register of tj_cluster, with 256-word collars of
-col_bits 4 (four row bits). Collar 0 has one spare row (5 bits), collar 1
+col_bits 4 (four row bits). Collar 0 has two spare rows (10 bits), collar 1
 has no spares (the 1-bit pad segment) and collar 2 has one spare column
-(9 bits). The harness computes the chain length, 15 bits, with its own
-function from the segment layout of the specification, and keeps a reference
-shift register of that length that forgets its contents on a capture.
+(9 bits). The harness computes the chain length, 20 bits, with its own
+function from the segment layout of the specification. It keeps a
+reference shift register of that length that knows every bit after a
+shadow clear and forgets them all on a capture.
+
+A stuck wire can be placed on any of the four chain wires: the cluster's
+chain input, the two wires between collars and the wire back into the
+controller. It holds 0 or 1 and changes only during a reset. The wire
+into a collar stands for a stuck first bit of that segment, and the wire
+into the controller for a stuck last bit of the chain. Bits inside a
+segment are not modelled on their own.
+
+At 20 bits the check that compared only the last 16 bits out was wrong.
+On that controller, this harness finds an OPEN_ALL with L = 3, whose
+captured contents hold the marker at out-stream bits 3 to 18, and whose
+UPDATE then passes on a chain 17 bits longer than L (bounded search,
+27 steps).
 
 Assumptions
 ~~~~~~~~~~~
@@ -317,11 +331,13 @@ Assumptions
 - A close (link restart) is followed by three cycles without a command or a
   shift, because the cluster takes nothing until the hub has seen its
   UP_READY.
-- The group sequencer issues no capture, update or commit. Its MG_WRITE,
-  MG_READ and MG_CLEAR_NEW commands are free, so captured contents are
-  arbitrary.
+- The group sequencer issues no capture, clear, update or commit. Its
+  MG_WRITE, MG_READ and MG_CLEAR_NEW commands are free, so captured
+  contents are arbitrary.
 
 Commands, lengths, refusals, shift data and repair_done are otherwise free.
+In particular the hub's stream after a plain OPEN need not start with the
+marker. The length property for it is stated for the streams that do.
 
 Properties
 ~~~~~~~~~~
@@ -329,26 +345,44 @@ Properties
 ========================= ===================================================
 Property                  Rule
 ========================= ===================================================
-a_chain_length            every bit leaves the chain exactly 15 shifts after
-                          it entered, never earlier or later
-a_no_shift_after_capture  no shift reaches the collars in the cycle after a
-                          capture or update on the command bus
+a_chain_length            every bit leaves the chain exactly 20 shifts after
+                          it entered, never earlier or later, stuck wire
+                          included
+a_no_shift_after_mg       no shift reaches the collars in the cycle after a
+                          capture, clear or update on the command bus
 a_update_checked          MG_UPDATE is sent only after exactly L + 16 shifts
-                          since the open whose last 16 bits out were the
-                          marker
+                          whose last 16 bits out were the marker, and with
+                          out-stream bits 0 to L-1 zero after a plain OPEN
+                          or a passed length check after a capturing one
 a_update_marker           marker_ok of an UPDATE answer is that rule
 a_update_refused          an UPDATE is refused exactly when no chain is open
                           or a group runs
-a_length_mismatch         after an open whose stream is the marker and then
-                          zeros (the read-out stream), marker_ok is set only
-                          if L equals the collars' length (for L of at least
-                          one bit per memory)
-a_out_follows             each bit that left the chain goes upstream in the
-                          next cycle
+a_open_cleared            every OPEN answer follows a shadow clear
+a_open_marker             marker_ok of an OPEN_ALL or OPEN_NEW answer is the
+                          result of its length check, made before its
+                          capture
+a_open_length             an OPEN_ALL or OPEN_NEW answered with marker_ok = 1
+                          has L equal to the collars' length and no stuck
+                          wire, for every L
+a_update_length           an UPDATE answered with marker_ok = 1 has L equal
+                          to the collars' length and no stuck wire, for
+                          every L and every data, when the chain was opened
+                          with OPEN_ALL or OPEN_NEW or the stream after the
+                          OPEN started with the marker
+a_out_follows             each bit that left the chain for a link shift goes
+                          upstream in the next cycle, and no bit of a length
+                          check does
 ========================= ===================================================
 
-Covers show an UPDATE that finds the marker at the right length and UPDATEs
-refused for a shorter and a longer L.
+Covers show an OPEN_ALL or OPEN_NEW whose length check passes, fails on a
+shorter and a longer L and fails on a stuck wire, an UPDATE that passes at
+the right length and UPDATEs after a plain OPEN that fail for a shorter
+and a longer L.
+
+The bound checker of tj_rchain holds the controller's rules (update,
+length check, clear, upstream bits) as concurrent assertions in every
+simulation. The length properties need the real chain, so their concurrent
+form is in the harness and runs in unit_formal.
 
 Results
 ~~~~~~~
@@ -356,20 +390,14 @@ Results
 ============ ======= ================ ====== ============ =========
 Job          Mode    Engine           Depth  Reach        Time
 ============ ======= ================ ====== ============ =========
-chain        prove   smtbmc yices     24     unbounded    20 s
-chain_cover  cover   smtbmc bitwuzla  40     39 steps     40 s
+chain        prove   smtbmc yices     10     unbounded    22 s
+chain_cover  cover   smtbmc yices     50     47 steps     6 min
 ============ ======= ================ ====== ============ =========
 
-Not proved
-~~~~~~~~~~
-
-The marker check does not catch every length mismatch. The marker's last bit
-equals its first, so a chain exactly 15 bits longer than L passes when its
-old contents at the checked place hold the first 15 marker bits, and a chain
-16 or more bits longer passes when they hold the whole marker. With data
-behind the marker, as in an APB load or at boot, a chain shorter than L
-passes in the same way when the data hold the marker at the checked place.
-None of these cases can arise at this size.
+The times are from runs on a loaded machine. The covers need 47 steps,
+because a passing length check at 20 bits takes 36 shifts of its own, so
+the cover job takes minutes where the 15-bit harness took 40 s. With
+bitwuzla it took 21 minutes.
 
 Link pipe
 ---------

@@ -95,7 +95,7 @@ Ports
 ~~~~~
 
 Every port is synchronous to clk unless the table says otherwise. Reset values
-hold while rst_n (or trst_n for the TAP) is low. CMD_W is 99 and RESP_W is 159.
+hold while rst_n (or trst_n for the TAP) is low. CMD_W is 100 and RESP_W is 159.
 
 .. list-table::
    :header-rows: 1
@@ -405,9 +405,10 @@ at the cluster's port, so link stages do not enter these figures.
      - UP_HELLO on up_valid_o[0] in cycle a+1, then every 16 cycles until a
        DN_SYNC is taken
 
-The answer to an OPEN_ALL or OPEN_NEW leaves after the capture has taken
-effect in every collar, and the answer to an UPDATE or COMMIT after the
-collars have applied MG_UPDATE or MG_COMMIT. A DN_RESULT is answered with the
+The answer to an OPEN leaves after the shadow clear has taken effect in
+every collar, and for OPEN_ALL or OPEN_NEW after the length check and the
+capture, which takes L+21 cycles more. The answer to an UPDATE or COMMIT
+leaves after the collars have applied MG_UPDATE or MG_COMMIT. A DN_RESULT is answered with the
 record as it stands when the request is decoded. Because the records of a
 group are written before its UP_DONE leaves, a DN_RESULT sent after UP_DONE
 arrives reads the final record.
@@ -551,20 +552,21 @@ A downstream chain shift (link_dn_valid[1]) carries one bit into the
 cluster's chain. The cluster shifts its chain one place for each shift, in
 order, and sends the bit that left the chain upstream with link_up_valid[1]
 set. Upstream chain bits come in the order of the shifts. The hub schedules
-every shift, and the cluster only executes and counts them. Shifts are
+every link shift, and the cluster only executes and counts them. The shifts
+of a length check are the cluster's own and never go upstream. Shifts are
 dropped while the cluster is not synchronized.
 
 A chain is open between an OPEN command and its UPDATE or CLOSE. The
-cluster answers an OPEN only when its capture has settled in the shadow
-registers, and the hub sends no shift between an OPEN and its answer. The
-cluster counts the shifts from the OPEN. Out-stream bits 0 to L-1 are the
-old contents and bits L to L+15 must equal the marker, where L is the length
-carried by the OPEN. LCH_UPDATE is answered with marker_ok = 1, and every
-collar gets MG_UPDATE, only if exactly L+16 shifts have been made since the
-OPEN and the last 16 bits out were the marker. Otherwise no collar updates.
-An UPDATE or CLOSE with no chain open, and any chain command while a group
-runs, are answered with refused = 1. LCH_COMMIT sends MG_COMMIT to every
-collar and needs no open chain.
+cluster answers an OPEN only when its shadow clear, and for LCH_OPEN_ALL and
+LCH_OPEN_NEW its length check and capture, have taken effect in the shadow
+registers. The hub sends no shift between an OPEN and its answer. The
+cluster counts the hub's shifts from the answer, and on LCH_UPDATE it checks
+them by the rule of `Marker and update`_. marker_ok of UP_CHAIN carries the
+result of that check for LCH_UPDATE and the result of the length check for
+LCH_OPEN_ALL and LCH_OPEN_NEW. It is 1 for LCH_OPEN and 0 for the other
+commands. An UPDATE or CLOSE with no chain open, and any chain command while
+a group runs, are answered with refused = 1. LCH_COMMIT sends MG_COMMIT to
+every collar and needs no open chain.
 
 Link start and resets
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1093,22 +1095,22 @@ latency 3 across an element boundary.
 Command bus
 -----------
 
-Each cluster drives one command bus (tj_pkg::cmd_t, 99 bits) to all of its
+Each cluster drives one command bus (tj_pkg::cmd_t, 100 bits) to all of its
 collars. It carries at most one test operation per cycle, the group, and at
 most one management command per cycle.
 
 ============ ========= ====================================================
 Field        Bits      Meaning
 ============ ========= ====================================================
-op_valid     [98]      Test operation present
-op_write     [97]      1 = write, 0 = read
-op_compare   [96]      Compare the read data
-op_addr      [95:83]   Port address
-op_tile      [82:51]   Data tile, already inverted for this address
-lane_valid   [50:47]   Lane k in use
-lane_mem     [46:27]   Memory index of lane k at [27+5k +: 5]
-rmode        [26:24]   Repair-port mode
-mg_op        [23:21]   Management command (0 = none)
+op_valid     [99]      Test operation present
+op_write     [98]      1 = write, 0 = read
+op_compare   [97]      Compare the read data
+op_addr      [96:84]   Port address
+op_tile      [83:52]   Data tile, already inverted for this address
+lane_valid   [51:48]   Lane k in use
+lane_mem     [47:28]   Memory index of lane k at [28+5k +: 5]
+rmode        [27:25]   Repair-port mode
+mg_op        [24:21]   Management command (0 = none)
 mg_all       [20]      Address every collar of the cluster
 mg_mem       [19:15]   Addressed collar when mg_all = 0
 mg_col       [14]      MG_WRITE: 1 = spare column, 0 = spare row
@@ -1201,6 +1203,8 @@ MG_UPDATE        5     Active register gets the shadow register, and each
                        spare's committed flag gets its enable
 MG_COMMIT        6     Committed flag set on every enabled spare
 MG_CLEAR_NEW     7     Every uncommitted spare gets enable 0 and address 0
+MG_CLEAR_SHADOW  8     Shadow register cleared, pad bit included. The active
+                       register and the committed flags are kept.
 ================ ===== ======================================================
 
 A command on cmd_i in cycle t takes effect at the end of cycle t+1. A
@@ -1302,13 +1306,14 @@ When chain_en_i is high the collar shifts its shadow register one place
 toward bit 0, taking chain_si_i into bit L-1, and chain_so_o is the flop
 holding bit 0.
 
-When a capture and a shift fall in the same cycle, the capture wins and the
-shift is lost. MG_UPDATE loads the shadow as it was before a shift in the
-same cycle. For a capture or update on cmd_i in cycle t, chain_en_i must
-therefore be low in cycle t+1, and the first shift after a capture can come
-in cycle t+2. The cluster keeps chain_en_o low from the cycle before a
-capture, update or commit reaches cmd_o until that command has taken effect,
-because it takes no shift while a chain command is being carried out.
+When a capture or a shadow clear and a shift fall in the same cycle, the
+capture or clear wins and the shift is lost. MG_UPDATE loads the shadow as
+it was before a shift in the same cycle. For a capture, clear or update on
+cmd_i in cycle t, chain_en_i must therefore be low in cycle t+1, and the
+first shift after it can come in cycle t+2. The cluster keeps chain_en_o
+low from the cycle before a capture, clear, update or commit reaches cmd_o
+until that command has taken effect, because it takes no shift while a
+chain command is being carried out.
 
 Chain order
 ~~~~~~~~~~~
@@ -1323,26 +1328,62 @@ first bit ends in slot 0, bit 0.
 Marker and update
 ~~~~~~~~~~~~~~~~~
 
-Every load shifts the 16-bit marker 0xC3A5 in first, LSB first, and then the
-L data bits. The hub schedules every shift, and the cluster counts the
-shifts made since the OPEN and keeps the last 16 bits that left the chain.
-Out-stream bits 0 to L-1 are the old contents and bits L to L+15 must equal
-the marker, where L is the length carried by the OPEN. On LCH_UPDATE the
-cluster sends MG_UPDATE to every collar only if exactly L+16 shifts were made
-and the last 16 bits out were the marker, and it answers with marker_ok set
-accordingly. Otherwise no collar updates, and the hub sets the cluster's
-chain error. The marker check covers both a broken chain and a chain whose
-length differs from the one the type table gives.
+Every OPEN first sends MG_CLEAR_SHADOW to every collar, so the chain holds
+only zeros, pad bits included. A load then shifts the 16-bit marker 0xC3A5
+in first, LSB first, and then the L data bits, where L is the length carried
+by the OPEN. The hub schedules these shifts. The cluster counts the shifts
+made since the OPEN was answered and checks the bits that left the chain.
+
+After LCH_OPEN the whole out-stream is checked on LCH_UPDATE. The cluster
+sends MG_UPDATE to every collar, and answers with marker_ok = 1, only if
+
+- exactly L+16 shifts were made,
+- out-stream bits 0 to L-1 were all zero, and
+- out-stream bits L to L+15 were the marker.
+
+Otherwise no collar updates, and the hub sets the cluster's chain error.
+
+LCH_OPEN_ALL and LCH_OPEN_NEW run a length check inside the cluster before
+their capture. After the clear the cluster shifts its own chain L+16 times,
+the marker first and then zeros, and checks the out-stream by the three
+rules above. These shifts do not go upstream. The cluster then captures
+with MG_CAPTURE_ALL or MG_CAPTURE_NEW and answers the OPEN with marker_ok
+set to the result of the length check. The chain opens whatever the result,
+so the captured bits can still be read. Out-stream bits 0 to L-1 of the
+hub's shifts are then the captured contents, so the UPDATE checks only the
+count and the marker, and it passes only if the length check passed too.
+
+The check gives this guarantee. Take a chain whose faults stay the same
+from the OPEN to the UPDATE. If its length differs from L by any number of
+bits, or one of its bits or chain wires is stuck at 0 or at 1, then its
+length check fails and its UPDATE is answered with marker_ok = 0, whatever
+the chain held before and whatever data follows the marker. This holds on
+every path that loads a chain: the APB chain access, both fuse read-outs
+and the boot load. The reasons are these:
+
+- A chain shorter than L delivers the marker's bit 0, a 1, as an
+  out-stream bit below L.
+- A chain longer than L delivers a cleared 0 as out-stream bit L, where
+  the marker has a 1.
+- A bit stuck at 0 removes every 1 of the marker.
+- A bit stuck at 1 makes every out-stream bit from some point on a 1, so
+  either a bit below L reads 1 or the 16 bits from L read all ones.
+
+After LCH_OPEN the guarantee needs the stream to start with the marker.
+Every hub path shifts it first, and the cluster does not check what it is
+sent.
 
 The cluster acts on the link chain commands as follows.
 
 ============ ==============================================================
 Command      Action in the cluster
 ============ ==============================================================
-LCH_OPEN_ALL MG_CAPTURE_ALL to every collar, shift count restarts at 0
-LCH_OPEN_NEW MG_CAPTURE_NEW to every collar, shift count restarts at 0
-LCH_OPEN     Shift count restarts at 0, no capture
-LCH_UPDATE   Marker check, then MG_UPDATE if it passed, chain closed
+LCH_OPEN_ALL MG_CLEAR_SHADOW, length check, MG_CAPTURE_ALL, shift count
+             restarts at 0
+LCH_OPEN_NEW MG_CLEAR_SHADOW, length check, MG_CAPTURE_NEW, shift count
+             restarts at 0
+LCH_OPEN     MG_CLEAR_SHADOW, shift count restarts at 0, no capture
+LCH_UPDATE   Out-stream check, then MG_UPDATE if it passed, chain closed
 LCH_CLOSE    Chain closed, no collar touched
 LCH_COMMIT   MG_COMMIT to every collar, open chain left as it is
 ============ ==============================================================
@@ -1359,12 +1400,15 @@ CHAIN_DATA. Chips without fuses load their repairs from boot flash this way.
 ==== =========== ==========================================================
 Code Command     Action
 ==== =========== ==========================================================
-0    OPEN_ALL    MG_CAPTURE_ALL to the cluster, then shift the marker in
-1    OPEN_NEW    MG_CAPTURE_NEW to the cluster, then shift the marker in
-2    OPEN        Shift the marker in, no capture
+0    OPEN_ALL    LCH_OPEN_ALL to the cluster (clear, length check and
+                 MG_CAPTURE_ALL), then shift the marker in
+1    OPEN_NEW    LCH_OPEN_NEW to the cluster (clear, length check and
+                 MG_CAPTURE_NEW), then shift the marker in
+2    OPEN        LCH_OPEN to the cluster (clear, no capture), then shift
+                 the marker in
 3    SHIFT       Shift up to 32 data bits (issued by a CHAIN_DATA write)
-4    UPDATE      Shift the remaining data bits as zero, check the marker,
-                 then MG_UPDATE every collar of the cluster
+4    UPDATE      Shift the remaining data bits as zero, check the
+                 out-stream, then MG_UPDATE every collar of the cluster
 5    CLOSE       Abandon without update
 ==== =========== ==========================================================
 
@@ -1375,13 +1419,17 @@ A chain access runs as follows:
    min(32, L - 32k) bits of the write data in, LSB first.
 3. After the k-th write, a read of CHAIN_DATA gives out-stream bits
    [32k +: 32]. The 16 bits pushed out by the marker are held, so software
-   sees the old contents from bit 0.
+   sees the captured contents from bit 0 after OPEN_ALL or OPEN_NEW. After
+   OPEN the chain was cleared, so these bits read zero.
 4. Write CHAIN_CTRL with UPDATE, or with CLOSE to leave the collars as they
    were.
 
-CHAIN_CTRL.length is the cluster length computed from the type table. After
-UPDATE, CHAIN_CTRL.error tells whether the marker was found, and ERROR
-records ERR_CHAIN if it was not. The cluster selected by the last CHAIN_CTRL
+CHAIN_CTRL.length is the cluster length computed from the type table.
+After OPEN_ALL or OPEN_NEW, CHAIN_CTRL.error is set when the cluster's
+length check failed. The chain is open all the same, so the captured bits
+can be read, but its UPDATE will fail. After UPDATE, CHAIN_CTRL.error is set
+when the out-stream check failed. In both cases ERROR records ERR_CHAIN
+(see `Marker and update`_). The cluster selected by the last CHAIN_CTRL
 write stays selected for CHAIN_DATA and for CHAIN_CTRL reads.
 
 Every command is one APB transfer. A CHAIN_CTRL or CHAIN_DATA write completes
@@ -1394,8 +1442,9 @@ The chain controller adds these rules:
 - An OPEN command restarts the sum of the segment lengths from the type
   table, one memory per cycle, so a table write made just before it is
   always seen.
-- The marker shift starts only after the capture has reached the shadow
-  registers (see `Segments`_).
+- The marker shift starts only after the OPEN is answered, so after the
+  clear, and the capture if any, have reached the shadow registers (see
+  `Segments`_).
 - In step 3, an out-stream bit that has not left the chain by the end of
   the write reads as zero. Out-stream bits L and above are marker bits, so
   when L mod 32 is 1 to 15 the top 16 - (L mod 32) bits of the last read are
@@ -1407,9 +1456,9 @@ The chain controller adds these rules:
   without PSLVERR and sets CHAIN_DATA to zero.
 - UPDATE while no chain is open shifts nothing and sets CHAIN_CTRL.error, so
   ERROR records ERR_CHAIN.
-- CHAIN_CTRL.error is cleared by the next OPEN command of that cluster.
-  CLOSE leaves it as it is.
-- UPDATE closes the chain whether or not the marker was found. It keeps
+- CHAIN_CTRL.error is cleared when the next OPEN command of that cluster
+  starts. CLOSE leaves it as it is.
+- UPDATE closes the chain whether or not its check passed. It keeps
   the chain controller busy, and its APB write waiting, until every collar
   of the cluster has applied MG_UPDATE.
 - An OPEN command while a chain is open starts a new load.
@@ -1859,8 +1908,9 @@ are the stage counts of the cluster's downstream and upstream link pipes.
 
 A chain write has these wait states. n is the number of data bits the write
 shifts, which for UPDATE are the data bits still missing. The figures
-include the cluster's own answer time (see `Cluster timing`_). An OPEN makes
-two round trips, one for the command and one for the marker bits.
+include the cluster's own answer time (see `Cluster timing`_), and L is the
+chain length. An OPEN makes two round trips, one for the command and one for
+the marker bits.
 
 .. list-table::
    :header-rows: 1
@@ -1869,16 +1919,16 @@ two round trips, one for the command and one for the marker bits.
    * - Chain command
      - Wait states
    * - OPEN
-     - N_MEMS + 39 + 2(Sd + Su)
-   * - OPEN_ALL or OPEN_NEW
      - N_MEMS + 42 + 2(Sd + Su)
+   * - OPEN_ALL or OPEN_NEW
+     - N_MEMS + L + 63 + 2(Sd + Su)
    * - SHIFT (CHAIN_DATA write) with n >= 1
      - n + 11 + Sd + Su
    * - SHIFT with every data bit already in
      - 6
-   * - UPDATE, marker found
+   * - UPDATE, check passed
      - n + 23 + Sd + Su
-   * - UPDATE, marker not found
+   * - UPDATE, check failed
      - n + 20 + Sd + Su
    * - CLOSE
      - 16 + Sd + Su
@@ -2738,7 +2788,8 @@ A pass runs as follows:
    behind the marker and counts the records n.
 3. The pass is refused before any bit is blown if a link went down or a
    chain command was refused during the read-out (ERR_LINK), if a cluster's
-   marker is not found exactly after its chain length (ERR_CHAIN), or if
+   length check failed or its marker is not found exactly after its chain
+   length (ERR_CHAIN), or if
    32 + 24n + 16 bits do not fit between the next free bit and bit 4,095
    (ERR_FUSE_FULL). With n = 0 and no such fault the pass ends without
    error and nothing is programmed, even when the array is full.
@@ -2748,7 +2799,8 @@ A pass runs as follows:
 5. The second read-out opens and shifts the chains again and supplies the
    records in order. They are programmed as they come. After the last
    record the marker check of this read-out decides the CRC. With every
-   marker found, every link up and exactly n records delivered, the CRC of
+   length check passed, every marker found, every link up and exactly n
+   records delivered, the CRC of
    the header and records is programmed. Otherwise its complement is
    programmed so the pass can never be valid, and ERR_CHAIN is recorded
    (ERR_LINK for a lost link). Records beyond n are dropped, and missing
@@ -2769,7 +2821,10 @@ Read-out
 
 Both read-outs shift the chains the same way, in lockstep by slot. Each
 cluster gets LCH_OPEN_NEW with its chain length from the type table and
-TYPE_MAP, and the shifts start when every cluster has answered. In slot s
+TYPE_MAP, and the shifts start when every cluster has answered. The answer
+carries the result of the cluster's length check (see `Marker and
+update`_), and a cluster that answers with marker_ok = 0 counts as a
+misplaced marker. In slot s
 every cluster shifts the segment length of its collar N_MEMS-1-s, and a
 cluster with a shorter segment idles. The first 16 shifts of every chain
 carry the marker 0xC3A5, LSB first, and every later shift carries a zero.
@@ -2840,11 +2895,11 @@ Programmed and read back            0      0        none          pass    yes
 No new spare (n = 0)                0      0        none          none    no
 Four passes present                 1      1        ERR_FUSE_FULL none    no
 Link down or command refused        1      1        ERR_LINK      none    no
-Marker misplaced                    1      1        ERR_CHAIN     none    no
+Length check or marker failed       1      1        ERR_CHAIN     none    no
 No room for the pass                1      1        ERR_FUSE_FULL none    no
 Header read back wrong              1      0        ERR_FUSE_BIT  header  no
 Refused or misread bit              1      0        ERR_FUSE_BIT  pass    no
-Marker or count changed (step 5)    1      0        ERR_CHAIN     pass    no
+Check or count changed (step 5)     1      0        ERR_CHAIN     pass    no
 Link down in step 5                 1      0        ERR_LINK      pass    no
 LCH_COMMIT refused                  1      0        ERR_LINK      pass    partly
 =================================== ====== ======== ============= ======= ========
@@ -2879,7 +2934,7 @@ stream and one 66-bit slot buffer per cluster on their way to the chains.
    idles. The records of the next slot are written into the slot buffers
    while the current slot shifts out.
 3. When the last slot has left, LCH_UPDATE goes to every cluster. A cluster
-   whose marker was found gets DN_RELEASE. Every other cluster gets its bit
+   whose check passed gets DN_RELEASE. Every other cluster gets its bit
    in BOOT_CHAIN_ERR and no DN_RELEASE, so its collars stay busy until
    software writes CTRL.RELEASE. ERR_CHAIN is recorded once when any
    cluster failed.
@@ -2922,8 +2977,9 @@ Chains and links
 Shifts go to a cluster only between the answer to its LCH_OPEN and its
 LCH_UPDATE, and only while its link is ready. A cluster fails the boot,
 with its bit in BOOT_CHAIN_ERR, when its LCH_OPEN or LCH_UPDATE is refused,
-when its marker is not found, or when its link restarts during the boot
-(the restart closes the chain, so the update is refused).
+when the check of its LCH_UPDATE fails (see `Marker and update`_), or when
+its link restarts during the boot (the restart closes the chain, so the
+update is refused).
 
 A reset of the hub during boot stops the boot, and it starts again from
 the link wait after the reset ends. The link restart closes every open

@@ -136,11 +136,14 @@ Targets missed
 Weaknesses found by reasoning
 -----------------------------
 
-- **Marker check length.** The marker's last bit equals its first, so a
-  chain 15 or more bits longer than the table can pass the check on old
-  contents that match the marker, and with data behind the marker a shorter
-  chain can pass on matching data. The chain proof is too small to reach
-  either case.
+- **Lead of a plain load.** After a plain OPEN the length guarantee needs
+  the hub's stream to start with the marker. Every hub path does so, but
+  the cluster does not check the first 16 bits it is sent, so a hub fault
+  that sent zeros first could pass a short chain. The chain proof states
+  the property for marker-led streams only.
+- **Stuck bits inside a segment.** The chain proof places stuck wires only
+  at the ends of segments. A stuck bit inside a segment follows the same
+  argument in the specification but is not proved on its own.
 - **Analyzer load after finish.** What a lane load does between finish and
   result_valid is not specified. The analyzer proof assumes none comes.
 - **Handshake recovery with mixed samples.** A side counts three mirrored

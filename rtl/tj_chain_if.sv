@@ -10,7 +10,7 @@ interface tj_chain_if;
   logic                         link_error;  // with ack: the link was lost during the command
   logic       [ APB_DATA_W-1:0] rdata;  // the 32 chain bits that left the chain, oldest in bit 0
   logic                         open;
-  logic                         error;  // marker not found at the computed length
+  logic                         error;  // marker not found, or the length check failed
   logic       [CHAIN_LEN_W-1:0] length;  // computed chain length in bits
 
   modport regs(

@@ -9,7 +9,7 @@ interface tj_chain_port_if;
   logic                   cmd_busy;  // a command is waiting for its answer
   logic                   cmd_ack;  // one cycle, the answer arrived
   logic                   cmd_refused;  // with cmd_ack: refused by the cluster, or the link is not ready
-  logic                   cmd_marker_ok;  // with cmd_ack of LCH_UPDATE
+  logic                   cmd_marker_ok;  // with cmd_ack of LCH_UPDATE, LCH_OPEN_ALL or LCH_OPEN_NEW
   logic                   release_req;  // one cycle, repair-done to the cluster's collars
 
   // BIT STREAM

@@ -192,6 +192,7 @@ module tj_collar
   logic mg_update;
   logic mg_commit;
   logic mg_clear_new;
+  logic mg_clear_shadow;
 
   assign mg_read = mg_op_q == MG_READ;
   assign mg_write = mg_op_q == MG_WRITE;
@@ -200,6 +201,7 @@ module tj_collar
   assign mg_update = mg_op_q == MG_UPDATE;
   assign mg_commit = mg_op_q == MG_COMMIT;
   assign mg_clear_new = mg_op_q == MG_CLEAR_NEW;
+  assign mg_clear_shadow = mg_op_q == MG_CLEAR_SHADOW;
 
   // ACTIVE REGISTER AND COMMITTED FLAGS
   logic [MAX_SPARE_ROWS-1:0] row_en;
@@ -325,9 +327,9 @@ module tj_collar
 
     assign capture_seg = capture_pad[SEG_LEN-1:0];
 
-    // A capture wins over a shift in the same cycle.
+    // A capture or clear wins over a shift in the same cycle.
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || mg_clear_shadow) begin
         shadow_q <= '0;
       end else if (mg_capture_all || mg_capture_new) begin
         shadow_q <= capture_seg;
@@ -341,9 +343,7 @@ module tj_collar
     // A memory without spares keeps one pad flop in the chain, so no path
     // runs through a row of such collars. It holds no repair and captures 0.
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        shadow_q <= '0;
-      end else if (mg_capture_all || mg_capture_new) begin
+      if (!rst_n || mg_clear_shadow || mg_capture_all || mg_capture_new) begin
         shadow_q <= '0;
       end else if (chain_en_i) begin
         shadow_q <= chain_si_i;

@@ -42,9 +42,7 @@ module tj_fuse
   logic        [N_CLUSTERS-1:0]                  out_valid;
   logic        [N_CLUSTERS-1:0]                  out_data;
   logic        [N_CLUSTERS-1:0]                  ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [N_CLUSTERS-1:0]                  marker_ok_unused;  // the pass checks its own markers
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [N_CLUSTERS-1:0]                  cmd_marker_ok;
 
   logic        [N_CLUSTERS-1:0]                  port_cmd_req;
   link_chain_e                                   port_cmd;
@@ -68,7 +66,7 @@ module tj_fuse
     assign cmd_busy[c]          = chain[c].cmd_busy;
     assign cmd_ack[c]           = chain[c].cmd_ack;
     assign cmd_refused[c]       = chain[c].cmd_refused;
-    assign marker_ok_unused[c]  = chain[c].cmd_marker_ok;
+    assign cmd_marker_ok[c]     = chain[c].cmd_marker_ok;
     assign out_valid[c]         = chain[c].out_valid;
     assign out_data[c]          = chain[c].out_data;
     assign ready[c]             = chain[c].ready;
@@ -193,31 +191,32 @@ module tj_fuse
       .N_MEMS    (N_MEMS),
       .TYPE_MAP  (TYPE_MAP)
   ) u_chain (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .open_i       (chain_open),
-      .deliver_i    (chain_deliver),
-      .commit_i     (chain_commit),
-      .done_o       (chain_done),
-      .marker_ok_o  (chain_marker_ok),
-      .link_lost_o  (chain_link_lost),
-      .rec_end_o    (rec_end),
-      .rec_o        (rec),
-      .rec_valid_o  (rec_valid),
-      .rec_ready_i  (rec_ready),
-      .count_o      (chain_count),
-      .type_table_i (type_table_i),
-      .cmd_req_o    (cmd_req),
-      .cmd_o        (cmd),
-      .cmd_length_o (cmd_length),
-      .cmd_busy_i   (cmd_busy),
-      .cmd_ack_i    (cmd_ack),
-      .cmd_refused_i(cmd_refused),
-      .shift_o      (shift),
-      .shift_data_o (shift_data),
-      .out_valid_i  (out_valid),
-      .out_data_i   (out_data),
-      .ready_i      (ready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .open_i         (chain_open),
+      .deliver_i      (chain_deliver),
+      .commit_i       (chain_commit),
+      .done_o         (chain_done),
+      .marker_ok_o    (chain_marker_ok),
+      .link_lost_o    (chain_link_lost),
+      .rec_end_o      (rec_end),
+      .rec_o          (rec),
+      .rec_valid_o    (rec_valid),
+      .rec_ready_i    (rec_ready),
+      .count_o        (chain_count),
+      .type_table_i   (type_table_i),
+      .cmd_req_o      (cmd_req),
+      .cmd_o          (cmd),
+      .cmd_length_o   (cmd_length),
+      .cmd_busy_i     (cmd_busy),
+      .cmd_ack_i      (cmd_ack),
+      .cmd_refused_i  (cmd_refused),
+      .cmd_marker_ok_i(cmd_marker_ok),
+      .shift_o        (shift),
+      .shift_data_o   (shift_data),
+      .out_valid_i    (out_valid),
+      .out_data_i     (out_data),
+      .ready_i        (ready)
   );
 
   // BIT WRITER

@@ -30,6 +30,7 @@ module tj_fuse_chain
     input logic [N_CLUSTERS-1:0] cmd_busy_i,
     input logic [N_CLUSTERS-1:0] cmd_ack_i,
     input logic [N_CLUSTERS-1:0] cmd_refused_i,
+    input logic [N_CLUSTERS-1:0] cmd_marker_ok_i,
     output logic [N_CLUSTERS-1:0] shift_o,
     output logic [N_CLUSTERS-1:0] shift_data_o,
     input logic [N_CLUSTERS-1:0] out_valid_i,
@@ -72,6 +73,7 @@ module tj_fuse_chain
   logic                                          deliver_q;  // records go to the writer, not only counted
   logic                                          finished_q;
   logic                                          marker_ok_q;
+  logic                                          length_ok_q;  // every OPEN passed its length check
   logic                                          link_lost_q;
   logic                                          fault_q;  // lost, extra or late chain bit
   logic         [     SLOT_W-1:0]                slot_q;
@@ -279,6 +281,7 @@ module tj_fuse_chain
       deliver_q     <= 1'b0;
       finished_q    <= 1'b0;
       marker_ok_q   <= 1'b0;
+      length_ok_q   <= 1'b0;
       link_lost_q   <= 1'b0;
       fault_q       <= 1'b0;
       slot_q        <= '0;
@@ -317,6 +320,9 @@ module tj_fuse_chain
         end
         if (cmd_ack_i[c] && cmd_refused_i[c]) begin
           link_lost_q <= 1'b1;
+        end
+        if (cmd_ack_i[c] && cmd_q == LCH_OPEN_NEW && !cmd_marker_ok_i[c]) begin
+          length_ok_q <= 1'b0;
         end
       end
 
@@ -377,6 +383,7 @@ module tj_fuse_chain
               state_q     <= CH_LENGTH;
               finished_q  <= 1'b0;
               marker_ok_q <= 1'b0;
+              length_ok_q <= 1'b1;
               link_lost_q <= 1'b0;
               fault_q     <= 1'b0;
               count_q     <= '0;
@@ -497,7 +504,8 @@ module tj_fuse_chain
   end
 
   assign done_o      = done_q;
-  assign marker_ok_o = marker_ok_q && !link_lost_q && !fault_q;
+  // A failed length check counts as a misplaced marker.
+  assign marker_ok_o = marker_ok_q && length_ok_q && !link_lost_q && !fault_q;
   assign link_lost_o = link_lost_q;
   assign rec_end_o   = finished_q && deliver_q;
   assign rec_o       = out_q;

@@ -231,11 +231,14 @@ module tj_hub_chain
                 state_q <= CE_ACK;
               end
               LCH_CLOSE: state_q <= CE_ACK;
+              // A failed length check still opens the chain, so the captured
+              // bits can be read, and only sets the error.
               default: begin
                 if (port.cmd_refused) begin
                   error_q <= 1'b1;
                   state_q <= CE_ACK;
                 end else begin
+                  error_q      <= !port.cmd_marker_ok;
                   kind_q       <= KIND_MARKER;
                   issue_left_q <= CHAIN_LEN_W'(MARKER_W);
                   expect_q     <= WORD_CNT_W'(MARKER_W);

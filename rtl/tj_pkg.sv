@@ -151,15 +151,16 @@ package tj_pkg;
   } rmode_e;
 
   // COLLAR MANAGEMENT COMMANDS
-  typedef enum logic [2:0] {
-    MG_NONE        = 3'd0,
-    MG_READ        = 3'd1,  // return repair state on the response bus
-    MG_WRITE       = 3'd2,  // write one spare of the active register
-    MG_CAPTURE_ALL = 3'd3,  // active to shadow
-    MG_CAPTURE_NEW = 3'd4,  // active to shadow, committed spares cleared
-    MG_UPDATE      = 3'd5,  // shadow to active, committed flags set
-    MG_COMMIT      = 3'd6,  // committed flag set on every enabled spare
-    MG_CLEAR_NEW   = 3'd7   // clear every uncommitted spare
+  typedef enum logic [3:0] {
+    MG_NONE         = 4'd0,
+    MG_READ         = 4'd1,  // return repair state on the response bus
+    MG_WRITE        = 4'd2,  // write one spare of the active register
+    MG_CAPTURE_ALL  = 4'd3,  // active to shadow
+    MG_CAPTURE_NEW  = 4'd4,  // active to shadow, committed spares cleared
+    MG_UPDATE       = 4'd5,  // shadow to active, committed flags set
+    MG_COMMIT       = 4'd6,  // committed flag set on every enabled spare
+    MG_CLEAR_NEW    = 4'd7,  // clear every uncommitted spare
+    MG_CLEAR_SHADOW = 4'd8   // shadow cleared, pad bit included
   } mg_op_e;
 
   // REPAIR STATE
@@ -314,10 +315,10 @@ package tj_pkg;
 
   // Chain commands on the link. The cluster answers every one with UP_CHAIN.
   typedef enum logic [2:0] {
-    LCH_OPEN_ALL = 3'd0,  // MG_CAPTURE_ALL, then count shifts from zero
-    LCH_OPEN_NEW = 3'd1,  // MG_CAPTURE_NEW, then count shifts from zero
-    LCH_OPEN     = 3'd2,  // no capture, count shifts from zero
-    LCH_UPDATE   = 3'd3,  // check the marker, MG_UPDATE if found, close
+    LCH_OPEN_ALL = 3'd0,  // clear, length check, MG_CAPTURE_ALL, count shifts from zero
+    LCH_OPEN_NEW = 3'd1,  // clear, length check, MG_CAPTURE_NEW, count shifts from zero
+    LCH_OPEN     = 3'd2,  // clear, no capture, count shifts from zero
+    LCH_UPDATE   = 3'd3,  // check the out-stream, MG_UPDATE if it passes, close
     LCH_CLOSE    = 3'd4,  // close without update
     LCH_COMMIT   = 3'd5   // MG_COMMIT to every collar
   } link_chain_e;
@@ -377,7 +378,7 @@ package tj_pkg;
   } up_result_t;
 
   typedef struct packed {
-    logic        marker_ok;  // LCH_UPDATE: marker found exactly after the length
+    logic        marker_ok;  // result of the UPDATE check, or of the length check of a capturing OPEN
     logic        refused;  // command not taken (no chain open, or a group running)
     link_chain_e cmd;
   } up_chain_t;

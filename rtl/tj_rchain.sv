@@ -1,4 +1,4 @@
-// Repair chain of one cluster: shifts from the link, shift count and marker check.
+// Repair chain of one cluster: shifts from the link, length check and marker check.
 module tj_rchain
   import tj_pkg::*;
 (
@@ -32,14 +32,17 @@ module tj_rchain
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   // A management command sent in cycle t is on cmd_o in t+1 and has taken
-  // effect in the collars at the end of t+2. The answer waits that long, so
-  // no shift can meet a capture or update.
+  // effect in the collars at the end of t+2. The next step waits that long,
+  // so no shift can meet a clear, capture or update.
   localparam int MG_GAP = 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RC_IDLE,
-    RC_MG,     // capture, update or commit on its way to the collars
-    RC_DRAIN,  // shifts already taken still reach the marker window
+    RC_MG,      // management command on its way, answer when it has taken effect
+    RC_CLEAR,   // shadow clear on its way ahead of the length check
+    RC_PROBE,   // length check shifts, marker first and then zeros
+    RC_SETTLE,  // last length check bit counted, capture sent
+    RC_DRAIN,   // shifts already taken still reach the marker window
     RC_CHECK
   } rchain_state_e;
 
@@ -48,6 +51,9 @@ module tj_rchain
   logic [CHAIN_LEN_W-1:0] length_q;
   logic [COUNT_W-1:0] count_q;
   logic [MARKER_W-1:0] window_q;
+  logic watch_q;  // out-stream bits below L must be zero
+  logic clean_q;  // no 1 below L yet, or the length check passed
+  logic [COUNT_W-1:0] sent_q;  // length check shifts made
   logic [1:0] gap_q;
   link_chain_e cmd_q;
   logic marker_ok_q;
@@ -56,50 +62,85 @@ module tj_rchain
   logic mg_valid_q;
   mg_op_e mg_op_q;
 
+  // COUNT AND MARKER WINDOW
+  logic marker_found;
+  logic [COUNT_W-1:0] expected;
+  logic open_cmd;
+  logic probe_done;
+
+  assign expected = COUNT_W'(length_q) + COUNT_W'(MARKER_W);
+  assign marker_found = count_q == expected && window_q == CHAIN_MARKER;
+  assign open_cmd = cmd_valid_i && !refuse_i && cmd_i inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN};
+  assign probe_done = sent_q == expected;
+
   // SHIFTS
-  // A shift is taken only between commands, so it never meets a capture or
-  // an update.
+  // A link shift is taken only between commands, so it never meets a clear,
+  // capture or update. Length check shifts stay inside the cluster.
   logic shift_take;
+  logic probe_shift;
+  logic probe_bit;
   logic chain_en_q;
   logic chain_si_q;
+  logic probe_q;
   logic out_valid_q;
   logic out_data_q;
 
-  assign shift_take = shift_i && state_q == RC_IDLE && !cmd_valid_i;
+  assign shift_take  = shift_i && state_q == RC_IDLE && !cmd_valid_i;
+  assign probe_shift = state_q == RC_PROBE && !probe_done && !close_i;
+  assign probe_bit   = sent_q < COUNT_W'(MARKER_W) && CHAIN_MARKER[sent_q[3:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chain_en_q  <= 1'b0;
       chain_si_q  <= 1'b0;
+      probe_q     <= 1'b0;
       out_valid_q <= 1'b0;
       out_data_q  <= 1'b0;
     end else begin
-      chain_en_q  <= shift_take;
-      chain_si_q  <= shift_take && shift_data_i;
-      out_valid_q <= chain_en_q;
-      out_data_q  <= chain_en_q && chain_so_i;
+      chain_en_q  <= shift_take || probe_shift;
+      chain_si_q  <= shift_take ? shift_data_i : probe_shift && probe_bit;
+      probe_q     <= probe_shift;
+      out_valid_q <= chain_en_q && !probe_q;
+      out_data_q  <= chain_en_q && !probe_q && chain_so_i;
     end
   end
 
-  // COUNT AND MARKER WINDOW
-  logic marker_found;
-  logic [COUNT_W-1:0] expected;
-
-  assign expected = COUNT_W'(length_q) + COUNT_W'(MARKER_W);
-  assign marker_found = count_q == expected && window_q == CHAIN_MARKER;
-
+  // The length check's own shifts are counted like link shifts. Its result
+  // is kept in clean_q, and the count restarts for the link's shifts.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q  <= '0;
       window_q <= '0;
-    end else if (cmd_valid_i && !refuse_i && cmd_i inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}) begin
+      watch_q  <= 1'b0;
+      clean_q  <= 1'b0;
+    end else if (open_cmd) begin
       count_q  <= '0;
       window_q <= '0;
+      watch_q  <= 1'b1;
+      clean_q  <= 1'b1;
+    end else if (state_q == RC_SETTLE) begin
+      count_q  <= '0;
+      window_q <= '0;
+      watch_q  <= 1'b0;
+      clean_q  <= clean_q && marker_found;
     end else if (chain_en_q) begin
       if (count_q != COUNT_MAX) begin
         count_q <= count_q + COUNT_W'(1);
       end
       window_q <= {chain_so_i, window_q[MARKER_W-1:1]};
+      if (watch_q && chain_so_i && count_q < COUNT_W'(length_q)) begin
+        clean_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else if (state_q != RC_PROBE) begin
+      sent_q <= '0;
+    end else if (probe_shift) begin
+      sent_q <= sent_q + COUNT_W'(1);
     end
   end
 
@@ -135,15 +176,18 @@ module tj_rchain
                   open_q <= 1'b1;
                   length_q <= length_i;
                   mg_valid_q <= 1'b1;
-                  mg_op_q <= cmd_i == LCH_OPEN_ALL ? MG_CAPTURE_ALL : MG_CAPTURE_NEW;
+                  mg_op_q <= MG_CLEAR_SHADOW;
                   gap_q <= 2'(MG_GAP);
-                  state_q <= RC_MG;
+                  state_q <= RC_CLEAR;
                 end
                 LCH_OPEN: begin
                   open_q <= 1'b1;
                   length_q <= length_i;
-                  answer_q.refused <= 1'b0;
-                  answer_valid_q <= 1'b1;
+                  marker_ok_q <= 1'b1;
+                  mg_valid_q <= 1'b1;
+                  mg_op_q <= MG_CLEAR_SHADOW;
+                  gap_q <= 2'(MG_GAP);
+                  state_q <= RC_MG;
                 end
                 LCH_UPDATE: begin
                   if (open_q) begin
@@ -171,12 +215,35 @@ module tj_rchain
           end
         end
 
+        RC_CLEAR: begin
+          gap_q <= gap_q - 2'd1;
+          if (gap_q == '0) begin
+            state_q <= RC_PROBE;
+          end
+        end
+
+        RC_PROBE: begin
+          if (probe_done) begin
+            state_q <= RC_SETTLE;
+          end
+        end
+
+        // A failed length check still opens the chain, but clean_q stays low
+        // until the next OPEN, so the UPDATE cannot pass.
+        RC_SETTLE: begin
+          marker_ok_q <= clean_q && marker_found;
+          mg_valid_q <= 1'b1;
+          mg_op_q <= cmd_q == LCH_OPEN_ALL ? MG_CAPTURE_ALL : MG_CAPTURE_NEW;
+          gap_q <= 2'(MG_GAP);
+          state_q <= RC_MG;
+        end
+
         RC_DRAIN: state_q <= RC_CHECK;
 
         // The old contents have left the chain and the marker must follow them exactly.
         RC_CHECK: begin
           open_q <= 1'b0;
-          if (marker_found) begin
+          if (marker_found && clean_q) begin
             marker_ok_q <= 1'b1;
             mg_valid_q <= 1'b1;
             mg_op_q <= MG_UPDATE;

@@ -69,6 +69,8 @@ module tj_regs
   localparam int IRQ_BITS = 3;
   localparam int POLICY_BITS = 4;
   // Chain command codes, as in the chain interface
+  localparam logic [2:0] CMD_OPEN_ALL = 3'd0;
+  localparam logic [2:0] CMD_OPEN_NEW = 3'd1;
   localparam logic [2:0] CMD_SHIFT = 3'd3;
   localparam logic [2:0] CMD_UPDATE = 3'd4;
   localparam int CHAIN_CMD_LAST = 5;
@@ -615,7 +617,8 @@ module tj_regs
   end
 
   // STATUS, ERROR AND INTERRUPT
-  // The marker check result is read in the cycle after the update has finished.
+  // The result of an update or of a capturing open's length check is read in the
+  // cycle after the command has finished.
   always_comb begin
     error_event = 1'b0;
     error_code  = ERR_NONE;
@@ -658,8 +661,8 @@ module tj_regs
         done_q <= 1'b1;
       end
 
-      chain_check_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] && chain_cmd_q == CMD_UPDATE &&
-          !chain_link_error[chain_sel_q];
+      chain_check_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] &&
+          chain_cmd_q inside {CMD_OPEN_ALL, CMD_OPEN_NEW, CMD_UPDATE} && !chain_link_error[chain_sel_q];
       late_link_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] && chain_link_error[chain_sel_q] ||
           state_q == ACC_RESULT && sched.result_ack && sched.result_refused;
 

@@ -17,10 +17,10 @@ coverage_off -file "*rtl/tj_diag.sv" -lines 250
 coverage_off -file "*rtl/tj_fuse_seq.sv" -lines 281
 coverage_off -file "*rtl/tj_fuse_write.sv" -lines 349-350
 coverage_off -file "*rtl/tj_group_seq.sv" -lines 640
-coverage_off -file "*rtl/tj_hub_chain.sv" -lines 283
+coverage_off -file "*rtl/tj_hub_chain.sv" -lines 286
 coverage_off -file "*rtl/tj_hub_link.sv" -lines 176
-coverage_off -file "*rtl/tj_rchain.sv" -lines 201
-coverage_off -file "*rtl/tj_regs.sv" -lines 522
+coverage_off -file "*rtl/tj_rchain.sv" -lines 268
+coverage_off -file "*rtl/tj_regs.sv" -lines 524
 coverage_off -file "*rtl/tj_sched_time.sv" -lines 151
 coverage_off -file "*rtl/tj_tap.sv" -lines 91
 coverage_off -file "*rtl/tj_tap_net.sv" -lines 324

@@ -40,7 +40,8 @@ module tj_collar_chk
     input logic                                 mg_capture_new,
     input logic                                 mg_update,
     input logic                                 mg_commit,
-    input logic                                 mg_clear_new
+    input logic                                 mg_clear_new,
+    input logic                                 mg_clear_shadow
 );
 
   localparam int RESP_LAT = RESP_FIXED + LATENCY;
@@ -283,15 +284,37 @@ module tj_collar_chk
   // MANAGEMENT
   one_management_op :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {mg_read, mg_write, mg_capture_all, mg_capture_new, mg_update, mg_commit, mg_clear_new}
+      {mg_read, mg_write, mg_capture_all, mg_capture_new, mg_update, mg_commit, mg_clear_new, mg_clear_shadow}
   ))
   else $error("tj_collar_chk: more than one management operation in a cycle");
 
-  // The chain controller leaves one cycle between a capture or update command
-  // and any shift.
+  // The chain controller leaves one cycle between a capture, clear or update
+  // command and any shift.
   no_shift_with_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) !(chain_en_i && (mg_capture_all || mg_capture_new || mg_update)))
-  else $error("tj_collar_chk: chain shift in the cycle of a capture or update");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(chain_en_i && (mg_capture_all || mg_capture_new || mg_update || mg_clear_shadow)))
+  else $error("tj_collar_chk: chain shift in the cycle of a capture, clear or update");
+
+  // A clear leaves the active register and the committed flags alone.
+  logic [MAX_SPARE_ROWS-1:0] row_en_q;
+  logic [MAX_SPARE_COLS-1:0] col_en_q;
+  logic [MAX_SPARE_ROWS-1:0] row_committed_q;
+  logic [MAX_SPARE_COLS-1:0] col_committed_q;
+  logic clear_shadow_q;
+
+  always_ff @(posedge clk) begin
+    row_en_q <= row_en;
+    col_en_q <= col_en;
+    row_committed_q <= row_committed;
+    col_committed_q <= col_committed;
+    clear_shadow_q <= mg_clear_shadow;
+  end
+
+  clear_shadow_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_cycles >= 1 && clear_shadow_q |->
+      row_en == row_en_q && col_en == col_en_q && row_committed == row_committed_q && col_committed == col_committed_q)
+  else $error("tj_collar_chk: shadow clear changed the active register");
 
   // verilator lint_off UNUSEDSIGNAL
   // The spare write fields of the command are checked through the state.

@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 24
+depth 10
 
 [engines]
 smtbmc yices

@@ -1,9 +1,9 @@
 [options]
 mode cover
-depth 40
+depth 50
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang --top fv_chain -D FORMAL tj_pkg.sv tj_rchain.sv tj_collar.sv fv_chain.sv

@@ -23,13 +23,17 @@ module fv_chain
     input logic        [            1:0] seq_mg_spare,
     input logic                          seq_mg_en,
     input logic        [      ROW_W-1:0] seq_mg_addr,
-    input logic                          repair_done
+    input logic                          repair_done,
+    // stuck chain wire: into collar fault_at, or into the controller for N_MEMS
+    input logic                          fault_en,
+    input logic        [            1:0] fault_at,
+    input logic                          fault_value
 );
 
   // COLLARS
-  // One spare row, no spares (pad segment) and one spare column.
+  // Two spare rows, no spares (pad segment) and one spare column.
   localparam int N_MEMS = 3;
-  localparam int ROWS[N_MEMS] = '{1, 0, 0};
+  localparam int ROWS[N_MEMS] = '{2, 0, 0};
   localparam int COLS[N_MEMS] = '{0, 0, 1};
   localparam int COUNT_W = CHAIN_LEN_W + 1;
 
@@ -43,16 +47,17 @@ module fv_chain
     return spare_rows * (1 + row_bits) + spare_cols * (1 + BIT_W);
   endfunction
 
-  function automatic int chain_length();
+  // Chain bits ahead of collar m, counted from the input end
+  function automatic int position_of(int m);
     int total;
     total = 0;
-    for (int m = 0; m < N_MEMS; m++) begin
-      total += segment_length(ROWS[m], COLS[m]);
+    for (int k = 0; k < m; k++) begin
+      total += segment_length(ROWS[k], COLS[k]);
     end
     return total;
   endfunction
 
-  localparam int LENGTH = chain_length();
+  localparam int LENGTH = position_of(N_MEMS);
 
   // CHAIN CONTROLLER
   logic answer_valid;
@@ -66,6 +71,11 @@ module fv_chain
   logic chain_en;
   logic chain_si;
   logic [N_MEMS:0] chain_link;
+  logic [N_MEMS:0] chain_in;  // each wire as the flop behind it sees it
+
+  for (genvar m = 0; m <= N_MEMS; m++) begin : g_wire
+    assign chain_in[m] = fault_en && int'(fault_at) == m ? fault_value : chain_link[m];
+  end
 
   tj_rchain u_rchain (
       .clk           (clk),
@@ -87,11 +97,11 @@ module fv_chain
       .mg_op_o       (mg_op),
       .chain_en_o    (chain_en),
       .chain_si_o    (chain_si),
-      .chain_so_i    (chain_link[N_MEMS])
+      .chain_so_i    (chain_in[N_MEMS])
   );
 
   // Command bus register as in the cluster: chain commands take the bus over
-  // the sequencer's, which never issues a capture or an update.
+  // the sequencer's, which never issues a capture, clear or update.
   cmd_t cmd_d;
   cmd_t cmd_q;
 
@@ -148,7 +158,7 @@ module fv_chain
         .cmd_i        (cmd_q),
         .resp_o       (resp),
         .chain_en_i   (chain_en),
-        .chain_si_i   (chain_link[m]),
+        .chain_si_i   (chain_in[m]),
         .chain_so_o   (chain_link[m+1]),
         .repair_done_i(repair_done),
         .func_ce_i    (1'b0),
@@ -170,88 +180,149 @@ module fv_chain
   end
 
   // REFERENCE SHIFT REGISTER
-  // It shifts with the chain and forgets its contents on a capture, which
-  // reloads every segment.
+  // It shifts with the chain, stuck wire included, knows every bit after a
+  // clear and forgets them all on a capture.
   logic [LENGTH-1:0] ref_q;
   logic [LENGTH-1:0] known_q;
+  logic [LENGTH-1:0] ref_shift;
   logic capture_cmd;
+  logic clear_cmd;
   logic update_cmd;
   logic capture_q;
+  logic clear_q;
+  logic chain_out;
+  logic out_known;
 
   assign capture_cmd = cmd_q.mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
+  assign clear_cmd   = cmd_q.mg_op == MG_CLEAR_SHADOW;
   assign update_cmd  = cmd_q.mg_op == MG_UPDATE;
+
+  always_comb begin
+    ref_shift = {ref_q[LENGTH-2:0], chain_si};
+    for (int m = 0; m < N_MEMS; m++) begin
+      if (fault_en && int'(fault_at) == m) begin
+        ref_shift[position_of(m)] = fault_value;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ref_q <= '0;
       known_q <= '1;
       capture_q <= 1'b0;
+      clear_q <= 1'b0;
     end else begin
       capture_q <= capture_cmd;
-      if (capture_q) begin
+      clear_q <= clear_cmd;
+      if (clear_q) begin
+        ref_q   <= '0;
+        known_q <= '1;
+      end else if (capture_q) begin
         known_q <= '0;
       end else if (chain_en) begin
-        ref_q   <= {ref_q[LENGTH-2:0], chain_si};
+        ref_q   <= ref_shift;
         known_q <= {known_q[LENGTH-2:0], 1'b1};
       end
     end
   end
 
-  // SHIFTS AND MARKER WINDOW SINCE THE OPEN
+  assign chain_out = fault_en && int'(fault_at) == N_MEMS ? fault_value : ref_q[LENGTH-1];
+  assign out_known = (fault_en && int'(fault_at) == N_MEMS) || known_q[LENGTH-1];
+
+  // OUT-STREAM SINCE THE OPEN
+  // The count and window restart at every OPEN and again when the capture
+  // that ends a length check is sent, like the rule of the specification.
   logic [CHAIN_LEN_W-1:0] open_length_q;
   logic [COUNT_W-1:0] count_q;
   logic [MARKER_W-1:0] window_q;
+  logic ones_q;  // a 1 left the chain below L
   logic open_q;
-  logic readout_q;  // every shift since the open followed the read-out stream
-  logic [COUNT_W-1:0] taken_q;  // shifts taken since the open, at the link side
+  logic capturing_q;  // the open is OPEN_ALL or OPEN_NEW
+  logic captured_q;
+  logic cleared_q;  // the clear has been sent
+  logic wiped_q;  // the clear has taken effect
+  logic probe_ok_q;
+  logic marker_first_q;  // the first 16 bits into the chain were the marker
   logic open_cmd;
-  logic shift_taken;
-  logic readout_bit;
+  logic capture_sent;
+  logic probing;
+  logic [COUNT_W-1:0] expected;
+  logic stream_ok;
 
   assign open_cmd = cmd_valid && !refuse && cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN};
-  assign shift_taken = shift && idle && !cmd_valid;
-  assign readout_bit = taken_q < COUNT_W'(MARKER_W) ? CHAIN_MARKER[taken_q[3:0]] : 1'b0;
+  assign capture_sent = mg_valid && mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
+  assign probing = capturing_q && !captured_q;
+  assign expected = COUNT_W'(open_length_q) + COUNT_W'(MARKER_W);
+  assign stream_ok = !ones_q && window_q == CHAIN_MARKER && count_q == expected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_length_q <= '0;
-      count_q <= '0;
-      window_q <= '0;
       open_q <= 1'b0;
-      readout_q <= 1'b0;
-      taken_q <= '0;
+      capturing_q <= 1'b0;
+      captured_q <= 1'b1;
+      cleared_q <= 1'b0;
+      wiped_q <= 1'b0;
+      probe_ok_q <= 1'b0;
+      marker_first_q <= 1'b0;
     end else begin
       if (open_cmd) begin
         open_length_q <= length;
-        count_q <= '0;
-        window_q <= '0;
         open_q <= 1'b1;
-        readout_q <= 1'b1;
-        taken_q <= '0;
+        capturing_q <= cmd != LCH_OPEN;
+        captured_q <= 1'b0;
+        cleared_q <= 1'b0;
+        wiped_q <= 1'b0;
+        marker_first_q <= 1'b1;
       end else begin
-        if (chain_en) begin
-          count_q  <= count_q == '1 ? count_q : count_q + 1'b1;
-          window_q <= {chain_link[N_MEMS], window_q[MARKER_W-1:1]};
+        if (clear_q) begin
+          wiped_q <= 1'b1;
         end
-        if (shift_taken) begin
-          taken_q <= taken_q == '1 ? taken_q : taken_q + 1'b1;
-          if (shift_data != readout_bit) begin
-            readout_q <= 1'b0;
-          end
+        if (capture_sent) begin
+          captured_q <= 1'b1;
+          probe_ok_q <= stream_ok;
+        end
+        if (mg_valid && mg_op == MG_CLEAR_SHADOW) begin
+          cleared_q <= 1'b1;
+        end
+        if (chain_en && !captured_q && count_q < COUNT_W'(MARKER_W) && chain_si != CHAIN_MARKER[count_q[3:0]]) begin
+          marker_first_q <= 1'b0;
         end
       end
       if (close || (cmd_valid && !refuse && cmd inside {LCH_UPDATE, LCH_CLOSE})) begin
         open_q <= 1'b0;
       end
+      if (close) begin
+        capturing_q <= 1'b0;
+      end
     end
   end
 
-  logic marker_rule;
+  always_ff @(posedge clk) begin
+    if (!rst_n || open_cmd || capture_sent) begin
+      count_q  <= '0;
+      window_q <= '0;
+      ones_q   <= 1'b0;
+    end else if (chain_en) begin
+      count_q  <= count_q == '1 ? count_q : count_q + 1'b1;
+      window_q <= {chain_in[N_MEMS], window_q[MARKER_W-1:1]};
+      if (chain_in[N_MEMS] && count_q < COUNT_W'(open_length_q)) begin
+        ones_q <= 1'b1;
+      end
+    end
+  end
+
+  logic update_rule;
   logic update_refused_q;
   logic update_answer;
+  logic open_answer;
+  logic length_right;
 
-  assign marker_rule   = count_q == COUNT_W'(open_length_q) + COUNT_W'(MARKER_W) && window_q == CHAIN_MARKER;
+  assign update_rule = window_q == CHAIN_MARKER && count_q == expected && (captured_q ? probe_ok_q : !ones_q);
   assign update_answer = answer_valid && answer.cmd == LCH_UPDATE;
+  assign open_answer = answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW};
+  assign length_right = 32'(open_length_q) == LENGTH && !fault_en;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -264,26 +335,34 @@ module fv_chain
 `ifdef FORMAL
   // PAST VALUES
   logic init_q = 1'b1;
-  logic capture_past_q;
+  logic mg_past_q;
   logic [2:0] close_past_q;  // closes in the last three cycles
   logic rst_n_past_q;
   logic chain_en_past_q;
+  logic probe_past_q;
   logic chain_out_past_q;
+  logic fault_en_q;
+  logic [1:0] fault_at_q;
+  logic fault_value_q;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
-    capture_past_q <= capture_cmd || update_cmd;
+    mg_past_q <= capture_cmd || clear_cmd || update_cmd;
     rst_n_past_q <= rst_n;
     close_past_q <= {close_past_q[1:0], close};
     chain_en_past_q <= chain_en;
-    chain_out_past_q <= chain_link[N_MEMS];
+    probe_past_q <= probing && chain_en;
+    chain_out_past_q <= chain_in[N_MEMS];
+    fault_en_q <= fault_en;
+    fault_at_q <= fault_at;
+    fault_value_q <= fault_value;
   end
 
   // ENVIRONMENT
   // The link passes a chain command only while the controller is idle. A
   // close comes with a link restart, after which the cluster takes nothing
   // until the hub has seen its UP_READY, so no command or shift follows in
-  // the next three cycles.
+  // the next three cycles. A stuck wire changes only during a reset.
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
@@ -292,7 +371,10 @@ module fv_chain
     if (close || close_past_q != '0) begin
       assume (!shift && !cmd_valid);
     end
-    assume (!(seq_mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE, MG_COMMIT}));
+    assume (!(seq_mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE, MG_COMMIT, MG_CLEAR_SHADOW}));
+    if (!init_q && rst_n && rst_n_past_q) begin
+      assume (fault_en == fault_en_q && fault_at == fault_at_q && fault_value == fault_value_q);
+    end
   end
 
   // INDUCTION AIDS
@@ -303,8 +385,9 @@ module fv_chain
   localparam int LEN2 = segment_length(ROWS[2], COLS[2]);
 
   logic [LENGTH-1:0] chain_bits;
-  logic [2:0] capture_seen;
-  logic controller_busy;
+  logic [N_MEMS-1:0] capture_seen;
+  logic [N_MEMS-1:0] clear_seen;
+  logic [N_MEMS-1:0] update_seen;
 
   for (genvar i = 0; i < LEN0; i++) begin : g_bits0
     assign chain_bits[i] = g_collar[0].u_collar.shadow_q[LEN0-1-i];
@@ -316,90 +399,203 @@ module fv_chain
     assign chain_bits[LEN0+LEN1+i] = g_collar[2].u_collar.shadow_q[LEN2-1-i];
   end
 
-  assign capture_seen[0] = g_collar[0].u_collar.mg_op_q inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
-  assign capture_seen[1] = g_collar[1].u_collar.mg_op_q inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
-  assign capture_seen[2] = g_collar[2].u_collar.mg_op_q inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
-  assign controller_busy = u_rchain.state_q != 2'd0;
+  for (genvar m = 0; m < N_MEMS; m++) begin : g_seen
+    assign capture_seen[m] = g_collar[m].u_collar.mg_op_q inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
+    assign clear_seen[m]   = g_collar[m].u_collar.mg_op_q == MG_CLEAR_SHADOW;
+    assign update_seen[m]  = g_collar[m].u_collar.mg_op_q == MG_UPDATE;
+  end
 
-  // Read-out stream bit k: the marker, then zeros
-  function automatic logic readout_at(logic [COUNT_W-1:0] k);
-    return k < COUNT_W'(MARKER_W) ? CHAIN_MARKER[k[3:0]] : 1'b0;
-  endfunction
+  // Controller states in the order of their declaration, because yosys
+  // cannot reach enum names through the hierarchy.
+  logic st_idle;
+  logic st_mg;
+  logic st_clear;
+  logic st_probe;
+  logic st_settle;
+  logic st_drain;
+  logic st_check;
 
-  logic tracking;
-  logic stream_ok;
+  assign st_idle   = u_rchain.state_q == 3'd0;
+  assign st_mg     = u_rchain.state_q == 3'd1;
+  assign st_clear  = u_rchain.state_q == 3'd2;
+  assign st_probe  = u_rchain.state_q == 3'd3;
+  assign st_settle = u_rchain.state_q == 3'd4;
+  assign st_drain  = u_rchain.state_q == 3'd5;
+  assign st_check  = u_rchain.state_q == 3'd6;
 
-  assign tracking = readout_q && (open_q || u_rchain.open_q);
+  // Out-stream bits below E are the cleared contents. With a stuck wire
+  // every later bit is its value.
+  logic [COUNT_W-1:0] zero_prefix;
+  logic [COUNT_W-1:0] count;
+  logic fresh;
 
   always_comb begin
-    stream_ok = taken_q == (count_q == '1 ? count_q : count_q + COUNT_W'(chain_en));
-    if (chain_en) begin
-      stream_ok &= chain_si == readout_at(count_q);
+    zero_prefix = COUNT_W'(LENGTH);
+    if (fault_en) begin
+      zero_prefix = COUNT_W'(LENGTH - position_of(N_MEMS));
+      for (int m = 0; m < N_MEMS; m++) begin
+        if (int'(fault_at) == m) begin
+          zero_prefix = COUNT_W'(LENGTH - position_of(m));
+        end
+      end
     end
+  end
+
+  assign count = u_rchain.count_q;
+  assign fresh = wiped_q && !captured_q && u_rchain.watch_q;
+
+  // The management command of the controller's current state
+  mg_op_e flight_op;
+
+  always_comb begin
+    if (st_clear || u_rchain.cmd_q == LCH_OPEN) begin
+      flight_op = MG_CLEAR_SHADOW;
+    end else if (u_rchain.cmd_q == LCH_OPEN_ALL) begin
+      flight_op = MG_CAPTURE_ALL;
+    end else if (u_rchain.cmd_q == LCH_OPEN_NEW) begin
+      flight_op = MG_CAPTURE_NEW;
+    end else if (u_rchain.cmd_q == LCH_UPDATE) begin
+      flight_op = MG_UPDATE;
+    end else begin
+      flight_op = MG_COMMIT;
+    end
+  end
+
+  logic ref_ok;
+  logic window_ok;
+  logic clean_ok;
+
+  always_comb begin
+    ref_ok = known_q == '1;
     for (int p = 0; p < LENGTH; p++) begin
-      if (COUNT_W'(p) < count_q) begin
-        stream_ok &= known_q[p] && ref_q[p] == readout_at(count_q - 1 - COUNT_W'(p));
+      if (!fault_en) begin
+        if (COUNT_W'(p) >= count) begin
+          ref_ok &= !ref_q[p];
+        end else if (count - 1 - COUNT_W'(p) < COUNT_W'(MARKER_W) && marker_first_q) begin
+          ref_ok &= ref_q[p] == CHAIN_MARKER[4'(count-1-COUNT_W'(p))];
+        end
+      end else begin
+        for (int m = 0; m < N_MEMS; m++) begin
+          if (int'(fault_at) == m && p >= position_of(m)) begin
+            ref_ok &= ref_q[p] == (COUNT_W'(p - position_of(m)) < count ? fault_value : 1'b0);
+          end
+        end
       end
     end
+    window_ok = 1'b1;
     for (int j = 0; j < MARKER_W; j++) begin
-      if (count_q >= COUNT_W'(j + 1 + LENGTH)) begin
-        stream_ok &= window_q[MARKER_W-1-j] == readout_at(count_q - COUNT_W'(j + 1 + LENGTH));
+      if (count < COUNT_W'(j + 1) || count - COUNT_W'(j + 1) < zero_prefix) begin
+        window_ok &= !u_rchain.window_q[MARKER_W-1-j];
+      end else if (fault_en) begin
+        window_ok &= u_rchain.window_q[MARKER_W-1-j] == fault_value;
       end
     end
+    clean_ok = u_rchain.clean_q == !(count > zero_prefix && COUNT_W'(open_length_q) > zero_prefix
+                                     && (fault_en ? fault_value : 1'b1));
   end
 
   always_comb begin
     if (rst_n && !init_q) begin
       h_chain_bits : assert (((chain_bits ^ ref_q) & known_q) == '0);
-      h_capture : assert (capture_seen == {3{capture_q}});
-      h_count : assert (u_rchain.count_q == count_q && u_rchain.window_q == window_q);
+      h_capture : assert (capture_seen == {N_MEMS{capture_q}});
+      h_clear : assert (clear_seen == {N_MEMS{clear_q}});
+      h_update_seen : assert (update_seen == {N_MEMS{1'b0}} || update_seen == {N_MEMS{1'b1}});
       h_length : assert (u_rchain.length_q == open_length_q);
-      h_open : assert (u_rchain.open_q == (open_q || u_rchain.state_q inside {2'd2, 2'd3}));
-      h_drain : assert (!(u_rchain.state_q inside {2'd2, 2'd3}) || u_rchain.cmd_q == LCH_UPDATE);
-      h_quiet : assert (!controller_busy || !chain_en);
+      h_count :
+      assert (capture_sent ? (count == '0 && u_rchain.window_q == '0) :
+                             (count == count_q && u_rchain.window_q == window_q));
+      h_clean :
+      assert (u_rchain.watch_q == !(captured_q || capture_sent) &&
+              u_rchain.clean_q == (captured_q ? probe_ok_q : capture_sent ? stream_ok : !ones_q));
+      h_open : assert (u_rchain.open_q == (open_q || st_drain || st_check));
+      h_drain : assert (!(st_drain || st_check) || u_rchain.cmd_q == LCH_UPDATE);
+      h_quiet : assert (st_idle || st_probe || !chain_en);
+      h_probe :
+      assert (!(st_probe || st_settle) ||
+              (probing && capturing_q && wiped_q && marker_first_q &&
+               u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW} && !clear_q && !capture_q &&
+               u_rchain.sent_q == count + COUNT_W'(chain_en) && u_rchain.sent_q <= expected &&
+               u_rchain.probe_q == chain_en && (!st_settle || (!chain_en && count == expected)) &&
+               (!chain_en || chain_si == (count < COUNT_W'(MARKER_W) && CHAIN_MARKER[count[3:0]]))));
+      h_probe_idle : assert ((st_probe || !u_rchain.probe_q) && (!st_idle || !probing));
+      h_clear_way :
+      assert (!st_clear || (capturing_q && !captured_q && !wiped_q && count == '0 && u_rchain.watch_q &&
+                            u_rchain.clean_q && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW}));
+      h_fresh : assert (!fresh || (ref_ok && window_ok && (!(fault_en || marker_first_q) || clean_ok)));
+      h_settled : assert (u_rchain.watch_q || !u_rchain.clean_q || length_right);
+      h_plain :
+      assert (capturing_q || !((u_rchain.open_q && !st_mg) || (st_mg && u_rchain.cmd_q == LCH_UPDATE) ||
+                               (update_answer && !answer.refused)) || fresh);
+      h_open_mg :
+      assert (!((st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW}) || open_answer) ||
+              ((captured_q || capture_sent) && !u_rchain.watch_q && u_rchain.marker_ok_q == u_rchain.clean_q &&
+               (!open_answer || answer.marker_ok == u_rchain.clean_q)));
       h_update :
-      assert (!controller_busy || u_rchain.cmd_q != LCH_UPDATE ||
-                         (!update_refused_q && (u_rchain.state_q != 2'd1 || (u_rchain.marker_ok_q && marker_rule))));
-      h_capture_gap :
-      assert (!(capture_cmd || (mg_valid && mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE})) ||
-                              u_rchain.state_q == 2'd1 || close_past_q != '0);
-      h_stream : assert (!tracking || stream_ok);
-      h_mismatch :
-      assert (!(controller_busy && u_rchain.cmd_q == LCH_UPDATE && readout_q && marker_rule &&
-                             32'(open_length_q) >= N_MEMS) || 32'(open_length_q) == LENGTH);
-      h_answer :
-      assert (!(u_rchain.answer_valid_q && u_rchain.answer_q.cmd == LCH_UPDATE) ||
-                         (u_rchain.answer_q.refused == update_refused_q &&
-                          (u_rchain.answer_q.refused || u_rchain.answer_q.marker_ok == marker_rule)));
+      assert (!(st_mg && u_rchain.cmd_q == LCH_UPDATE) || (!update_refused_q && u_rchain.marker_ok_q && update_rule));
+      h_cleared :
+      assert (!((st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}) || st_clear || st_probe ||
+                st_settle || (answer_valid && !answer.refused &&
+                              answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN})) ||
+              cleared_q || (mg_valid && mg_op == MG_CLEAR_SHADOW));
+      h_in_flight :
+      assert (!(st_mg || st_clear) ||
+              !(u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_UPDATE, LCH_COMMIT}) ||
+              (u_rchain.gap_q == 2'd2 && mg_valid && mg_op == flight_op) ||
+              (u_rchain.gap_q == 2'd1 && cmd_q.mg_all && cmd_q.mg_op == flight_op) ||
+              (u_rchain.gap_q == 2'd0 && g_collar[0].u_collar.mg_op_q == flight_op));
+      h_flight_open :
+      assert (!((st_mg && u_rchain.cmd_q == LCH_OPEN) || st_clear) ||
+              (!wiped_q && count == '0 && u_rchain.window_q == '0 && u_rchain.watch_q && u_rchain.clean_q &&
+               !captured_q && !st_clear == !capturing_q && (u_rchain.gap_q != 2'd2 || !cleared_q)));
+      h_mg_command : assert (!st_mg || u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_UPDATE, LCH_COMMIT});
+      h_mg_gap :
+      assert (!(capture_cmd || clear_cmd || update_cmd || capture_q || clear_q || (mg_valid && mg_op != MG_COMMIT)) ||
+              st_mg || st_clear || close_past_q != '0);
     end
   end
 
   // PROPERTIES
   always_comb begin
     if (rst_n && !init_q) begin
-      a_chain_length : assert (!known_q[LENGTH-1] || chain_link[N_MEMS] == ref_q[LENGTH-1]);
-      a_no_shift_after_capture : assert (!rst_n_past_q || !capture_past_q || !chain_en);
-      a_update_checked : assert (!(mg_valid && mg_op == MG_UPDATE) || (marker_rule && !update_refused_q));
+      a_chain_length : assert (!out_known || chain_in[N_MEMS] == chain_out);
+      a_no_shift_after_mg : assert (!rst_n_past_q || !mg_past_q || !chain_en);
+      a_update_checked : assert (!(mg_valid && mg_op == MG_UPDATE) || (update_rule && !update_refused_q));
+      a_open_cleared :
+      assert (!(answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}) ||
+              cleared_q);
       if (update_answer) begin
         a_update_refused : assert (answer.refused == update_refused_q);
-        a_update_marker : assert (answer.refused || answer.marker_ok == marker_rule);
-        if (answer.marker_ok && readout_q && 32'(open_length_q) >= N_MEMS) begin
-          a_length_mismatch : assert (32'(open_length_q) == LENGTH);
+        a_update_marker : assert (answer.refused || answer.marker_ok == update_rule);
+        if (answer.marker_ok && (capturing_q || marker_first_q)) begin
+          a_update_length : assert (length_right);
+        end
+      end
+      if (open_answer) begin
+        a_open_marker : assert (captured_q && answer.marker_ok == probe_ok_q);
+        if (answer.marker_ok) begin
+          a_open_length : assert (length_right);
         end
       end
       a_out_follows :
-      assert (!rst_n_past_q || out_valid == chain_en_past_q && out_data == (chain_en_past_q && chain_out_past_q));
+      assert (!rst_n_past_q || out_valid == (chain_en_past_q && !probe_past_q) &&
+              out_data == (out_valid && chain_out_past_q));
     end
   end
 
   // REACHABILITY
   always_comb begin
     if (rst_n && !init_q) begin
-      c_update_found : cover (update_answer && answer.marker_ok && readout_q && 32'(open_length_q) == LENGTH);
+      c_update_found : cover (update_answer && answer.marker_ok && 32'(open_length_q) == LENGTH);
+      c_open_found : cover (open_answer && answer.marker_ok);
+      c_open_short : cover (open_answer && !answer.marker_ok && 32'(open_length_q) > LENGTH && !fault_en);
+      c_open_long : cover (open_answer && !answer.marker_ok && 32'(open_length_q) < LENGTH && !fault_en);
+      c_open_stuck : cover (open_answer && !answer.marker_ok && 32'(open_length_q) == LENGTH && fault_en);
       c_update_short :
-      cover (update_answer && !answer.refused && readout_q && 32'(open_length_q) < LENGTH &&
-                              32'(open_length_q) >= N_MEMS);
-      c_update_long : cover (update_answer && !answer.refused && readout_q && 32'(open_length_q) > LENGTH);
+      cover (update_answer && !answer.refused && !capturing_q && marker_first_q && count_q == expected &&
+             32'(open_length_q) > LENGTH);
+      c_update_long :
+      cover (update_answer && !answer.refused && !capturing_q && marker_first_q && count_q == expected &&
+             32'(open_length_q) < LENGTH);
     end
   end
 `else
@@ -411,29 +607,35 @@ module fv_chain
   assert property (@(posedge clk) disable iff (!rst_n) close |-> !cmd_valid && !shift [* 4]);
   s_sequencer_ops :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(seq_mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE, MG_COMMIT}));
+      !(seq_mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE, MG_COMMIT, MG_CLEAR_SHADOW}));
+  s_fault_static :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $stable(fault_en) && $stable(fault_at) && $stable(
+      fault_value
+  ));
 
   s_chain_length :
-  assert property (@(posedge clk) disable iff (!rst_n) known_q[LENGTH-1] |-> chain_link[N_MEMS] == ref_q[LENGTH-1]);
-  s_no_shift_after_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_cmd || update_cmd |=> !chain_en);
+  assert property (@(posedge clk) disable iff (!rst_n) out_known |-> chain_in[N_MEMS] == chain_out);
+  s_no_shift_after_mg :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_cmd || clear_cmd || update_cmd |=> !chain_en);
   s_update_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) mg_valid && mg_op == MG_UPDATE |-> marker_rule && !update_refused_q);
-  s_out_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 out_valid == $past(
-      chain_en
-  ) && out_data == ($past(
-      chain_en
-  ) && $past(
-      chain_link[N_MEMS]
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) mg_valid && mg_op == MG_UPDATE |-> update_rule && !update_refused_q);
+  s_open_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN} |-> cleared_q);
   s_update_refused :
   assert property (@(posedge clk) disable iff (!rst_n) update_answer |-> answer.refused == update_refused_q);
   s_update_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) update_answer && !answer.refused |-> answer.marker_ok == marker_rule);
-  s_length_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n) update_answer && !answer.refused |-> answer.marker_ok == update_rule);
+  s_update_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_answer && answer.marker_ok && readout_q && 32'(open_length_q) >= N_MEMS |-> 32'(open_length_q) == LENGTH);
+      update_answer && answer.marker_ok && (capturing_q || marker_first_q) |-> length_right);
+  s_open_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) open_answer |-> captured_q && answer.marker_ok == probe_ok_q);
+  s_open_length :
+  assert property (@(posedge clk) disable iff (!rst_n) open_answer && answer.marker_ok |-> length_right);
+  s_out_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 out_valid == ($past(chain_en) && !$past(probing && chain_en)) && out_data == (out_valid && $past(chain_in[N_MEMS])));
 `endif
 
 endmodule

@@ -27,6 +27,9 @@ module tb_formal;
   logic [1:0] seq_mg_spare;
   logic seq_mg_en;
   logic [ROW_W-1:0] seq_mg_addr;
+  logic chain_fault_en;
+  logic [1:0] chain_fault_at;
+  logic chain_fault_value;
 
   fv_chain u_chain (
       .clk         (clk),
@@ -45,7 +48,10 @@ module tb_formal;
       .seq_mg_spare(seq_mg_spare),
       .seq_mg_en   (seq_mg_en),
       .seq_mg_addr (seq_mg_addr),
-      .repair_done (1'b1)
+      .repair_done (1'b1),
+      .fault_en    (chain_fault_en),
+      .fault_at    (chain_fault_at),
+      .fault_value (chain_fault_value)
   );
 
   int updates_passed = 0;
@@ -117,8 +123,12 @@ module tb_formal;
         repeat (4) @(negedge clk);
       end
       chain_command($urandom_range(0, 7) == 0 ? LCH_CLOSE : LCH_UPDATE, 0, $urandom_range(0, 15) == 0);
+      // a stuck chain wire is placed or removed only during a reset
       if ($urandom_range(0, 40) == 0) begin
         chain_rst_n = 1'b0;
+        chain_fault_en = $urandom_range(0, 2) == 0;
+        chain_fault_at = 2'($urandom);
+        chain_fault_value = 1'($urandom);
         repeat ($urandom_range(1, 3)) @(negedge clk);
         chain_rst_n = 1'b1;
       end
@@ -336,6 +346,9 @@ module tb_formal;
     chain_close = 1'b0;
     chain_shift = 1'b0;
     chain_shift_data = 1'b0;
+    chain_fault_en = 1'b0;
+    chain_fault_at = '0;
+    chain_fault_value = 1'b0;
     seq_mg_op = MG_NONE;
     seq_mg_all = 1'b0;
     seq_mg_mem = '0;

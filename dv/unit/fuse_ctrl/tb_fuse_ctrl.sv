@@ -417,6 +417,7 @@ module tb_fuse_ctrl;
   logic [NC-1:0] m_busy;
   logic [NC-1:0] m_ack;
   logic [NC-1:0] m_refused;
+  logic [NC-1:0] m_marker_ok;
   logic [NC-1:0] m_out_valid;
   logic [NC-1:0] m_out_data;
   bit link_ready[NC];
@@ -444,7 +445,7 @@ module tb_fuse_ctrl;
     assign chain[c].cmd_busy = m_busy[c];
     assign chain[c].cmd_ack = m_ack[c];
     assign chain[c].cmd_refused = m_refused[c];
-    assign chain[c].cmd_marker_ok = 1'b0;
+    assign chain[c].cmd_marker_ok = m_marker_ok[c];
     assign chain[c].out_valid = m_out_valid[c];
     assign chain[c].out_data = m_out_data[c];
     assign chain[c].ready = link_ready[c];
@@ -452,6 +453,7 @@ module tb_fuse_ctrl;
     always @(posedge clk) begin
       m_ack[c] <= 1'b0;
       m_refused[c] <= 1'b0;
+      m_marker_ok[c] <= 1'b0;
       m_out_valid[c] <= 1'b0;
       if (!rst_n) begin
         m_busy[c] <= 1'b0;
@@ -495,6 +497,8 @@ module tb_fuse_ctrl;
                 if (extra_from_open[c] != 0 && open_count[c] >= extra_from_open[c]) extra_flop[c] = 1'b1;
                 chain_bits[c].delete();
                 if (extra_flop[c]) chain_bits[c].push_back(1'b0);
+                // the cluster's own length check fails on the extra flop
+                m_marker_ok[c] <= !extra_flop[c];
                 for (int slot = 0; slot < NM; slot++)
                 chain_bits[c] = {chain_bits[c], chip.segment_of(c, NM - 1 - slot)};
                 in_stream[c].delete();

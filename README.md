@@ -52,9 +52,10 @@ testbench models. Ports, links, registers and algorithms are specified in
 - Hub-cluster links with a start handshake (epochs, retry, cluster reset
   detection), fault reporting and no dependence on the stage count. The
   protocol is model-checked with Murphi (`make model`).
-- Repair chain per cluster with a marker check of length and connectivity,
-  shifted by the hub over the link, and APB access for loading repairs from
-  boot flash.
+- Repair chain per cluster, shifted by the hub over the link, with a shadow
+  clear, a length check inside the cluster and an out-stream check that
+  reject any length error and any stuck chain bit, and APB access for
+  loading repairs from boot flash.
 - eFuse controller with triple-count headers, CRC-16 passes, overflow
   refusal before any bit is blown, timed program pulses with read-back, and
   commit of the programmed spares.
