@@ -390,8 +390,8 @@ Results
 ============ ======= ================ ====== ============ =========
 Job          Mode    Engine           Depth  Reach        Time
 ============ ======= ================ ====== ============ =========
-chain        prove   smtbmc yices     10     unbounded    22 s
-chain_cover  cover   smtbmc yices     50     47 steps     6 min
+chain        prove   smtbmc yices     10     unbounded    26 s
+chain_cover  cover   smtbmc yices     50     47 steps     7 min
 ============ ======= ================ ====== ============ =========
 
 The times are from runs on a loaded machine. The covers need 47 steps,

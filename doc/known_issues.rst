@@ -128,7 +128,9 @@ Targets missed
   cost about 32 CPU minutes to build for nine tests that run about 3
   minutes.
   Compiling at -O0 saves a third of the C++ time but makes one_cluster run
-  ten times slower.
+  ten times slower. Since the chain proof grew to a 20-bit chain, its cover
+  job takes about 7 minutes of one core instead of 40 s, which the
+  figures above do not include.
 - **Full-size configuration in CI.** Not met, see above. With the cluster
   built once as a library, the 32 x 32 build and its boot tests still cost
   about 42 CPU minutes.
