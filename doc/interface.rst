@@ -1355,9 +1355,10 @@ count and the marker, and it passes only if the length check passed too.
 
 The check gives this guarantee. Take a chain whose faults stay the same
 from the OPEN to the UPDATE. If its length differs from L by any number of
-bits, or one of its bits or chain wires is stuck at 0 or at 1, then its
-length check fails and its UPDATE is answered with marker_ok = 0, whatever
-the chain held before and whatever data follows the marker. This holds on
+bits, or one of its bits or chain wires is stuck at 0 or at 1, then the
+length check of an OPEN_ALL or OPEN_NEW fails, and an UPDATE is answered
+with marker_ok = 0 after every kind of OPEN, whatever the chain held before
+and whatever data follows the marker. This holds on
 every path that loads a chain: the APB chain access, both fuse read-outs
 and the boot load. The reasons are these:
 
@@ -1366,8 +1367,9 @@ and the boot load. The reasons are these:
 - A chain longer than L delivers a cleared 0 as out-stream bit L, where
   the marker has a 1.
 - A bit stuck at 0 removes every 1 of the marker.
-- A bit stuck at 1 makes every out-stream bit from some point on a 1, so
-  either a bit below L reads 1 or the 16 bits from L read all ones.
+- A bit stuck at 1 makes every out-stream bit from some point on a 1. If
+  that point is below L, a bit below L reads 1. Otherwise the 16 bits from
+  L start with a 0 or are all ones, and the marker is neither.
 
 After LCH_OPEN the guarantee needs the stream to start with the marker.
 Every hub path shifts it first, and the cluster does not check what it is
