@@ -142,7 +142,7 @@ result. Test time is measured with two link stages in each direction.
 | Test plan cover points | every point hit | 149 of 149 | `make coverage` |
 | Formal proofs | every property proved | every task passes, some of them bounded, except the three handshake tasks with mixed synchronizer samples (see the known issues) | `make formal` |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
-| tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,507 cells, +1,447 ps | `make synth-collar` |
+| tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,305 cells, +1,288 ps | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 472,917 cells, +718 ps, hold +55 ps | `make synth-top` |
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
