@@ -337,5 +337,6 @@ package tj_dv_pkg;
 `include "tj_model.svh"
 `include "tj_diag_model.svh"
 `include "tj_fuse_model.svh"
+`include "tj_chain_model.svh"
 
 endpackage

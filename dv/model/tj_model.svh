@@ -331,7 +331,7 @@ class tj_model;
 
   // REPAIR CHAIN
   // Appends one memory's segment, bit 0 (the first to leave the chain) first.
-  function void chain_segment(type_entry_t e, repair_state_t st, ref bit bits[$]);
+  static function void chain_segment(type_entry_t e, repair_state_t st, ref bit bits[$]);
     int row_bits = int'(row_bits_of(e));
     for (int i = 0; i < int'(e.spare_rows); i++) begin
       bits.push_back(st.row_en[i]);

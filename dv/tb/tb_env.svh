@@ -186,10 +186,14 @@ class tb_env;
     if (!up && chain) links.down_shift_drop[cluster] <= 1'b0;
   endtask
 
-  function void chain_fault(int cluster, tb_chain_fault_e fault, bit stuck = 0);
-    links.chain_break[cluster] = fault == CHAIN_BROKEN;
+  // A fault at the output of collar at, by default the last one, so at chain_so_i. Extra flops
+  // start at zero.
+  function void chain_fault(int cluster, tb_chain_fault_e fault, bit stuck = 0, int at = N_MEMS - 1, int extra = 1);
+    links.chain_at[cluster] = at;
+    links.chain_stuck_on[cluster] = fault == CHAIN_BROKEN;
     links.chain_stuck[cluster] = stuck;
-    links.chain_extra[cluster] = fault == CHAIN_EXTRA_FLOP;
+    links.chain_bypass[cluster] = fault == CHAIN_BYPASS;
+    links.chain_extra[cluster] = fault == CHAIN_EXTRA_FLOP ? extra : 0;
   endfunction
 
   task idle(int cycles);
@@ -411,6 +415,7 @@ class tb_env;
       apb.read(REG_CHAIN_DATA, word);
       for (int b = 0; b < 32 && k + b < length; b++) out_stream.push_back(word[b]);
     end
+    if (open_command == 3'd2) check_cleared(cluster, in_stream, out_stream);
     chain_command(cluster, update ? 4 : 5);
     check_waits(update ? "chain update" : "chain close", (update ? 23 : 16) + round_trip(cluster), chain_waits);
     apb.read(REG_CHAIN_CTRL, status);
@@ -418,6 +423,23 @@ class tb_env;
     check(!status[1], $sformatf("cluster %0d chain still open", cluster));
     decode_chain(cluster, out_stream, seen);
   endtask
+
+  // A plain OPEN clears every shadow register first, so the intact chain reads back zeros.
+  function void check_cleared(int cluster, bit in_stream[$], bit out_stream[$]);
+    tj_chain_model wired = new();
+    type_entry_t collars[$];
+    bit expected[$];
+    for (int m = 0; m < N_MEMS; m++) collars.push_back(TYPE_RESET[type_of(cluster, m)]);
+    wired.build(collars, chain_length(cluster));
+    void'(wired.open(LCH_OPEN, '{}));
+    wired.shift_load(in_stream, expected);
+    foreach (out_stream[k])
+      if (out_stream[k] != expected[k]) begin
+        fail($sformatf("cluster %0d chain bit %0d reads %0d after a plain OPEN, model %0d", cluster, k, out_stream[k],
+                       expected[k]));
+        return;
+      end
+  endfunction
 
   task chain_read(int cluster, output repair_state_t seen[int]);
     repair_state_t none[int];

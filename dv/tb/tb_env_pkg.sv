@@ -20,8 +20,9 @@ package tb_env_pkg;
 
   typedef enum {
     CHAIN_INTACT,
-    CHAIN_BROKEN,  // chain_so_i stuck
-    CHAIN_EXTRA_FLOP  // one bit longer than the type table says
+    CHAIN_BROKEN,  // stuck at the output of a collar
+    CHAIN_EXTRA_FLOP,  // flops the type table does not count
+    CHAIN_BYPASS  // a collar left out
   } tb_chain_fault_e;
 
 `include "tb_apb_agent.svh"

@@ -21,9 +21,12 @@ interface tb_link_if (
   logic       up_bit_drop[MAX_CLUSTERS];  // chain bit leaving the chain removed
 
   // CHAIN FAULTS
-  logic       chain_break[MAX_CLUSTERS];  // chain_so_i held at chain_stuck
+  // Applied at the output of collar chain_at, the last one for a fault at chain_so_i.
+  int         chain_at[MAX_CLUSTERS];
+  logic       chain_stuck_on[MAX_CLUSTERS];  // held at chain_stuck
   logic       chain_stuck[MAX_CLUSTERS];
-  logic       chain_extra[MAX_CLUSTERS];  // one more shift flop before chain_so_i
+  logic       chain_bypass[MAX_CLUSTERS];  // collar chain_at left out of the chain
+  int         chain_extra[MAX_CLUSTERS];  // shift flops added after the collar
 
   // The stage counts are read here and not in tb_top, because two initial
   // blocks at time zero run in no fixed order.
@@ -45,9 +48,11 @@ interface tb_link_if (
       up_beat[c] = '0;
       up_drop[c] = 1'b0;
       up_bit_drop[c] = 1'b0;
-      chain_break[c] = 1'b0;
+      chain_at[c] = 0;
+      chain_stuck_on[c] = 1'b0;
       chain_stuck[c] = 1'b0;
-      chain_extra[c] = 1'b0;
+      chain_bypass[c] = 1'b0;
+      chain_extra[c] = 0;
     end
   end
 endinterface

@@ -4,6 +4,7 @@ module tb_top;
 
   localparam int LINK_VALID_W = 2;
   localparam int LINK_BUS_W = LINK_W + 1;  // beat and chain bit
+  localparam int CHAIN_EXTRA_MAX = 66;  // one segment of the largest geometry
 
   // CLOCK AND CYCLE COUNT
   logic clk = 1'b0;
@@ -140,8 +141,8 @@ module tb_top;
     logic [N_MEMS-1:0][RESP_W-1:0]              resp;
     logic                                       chain_en;
     logic [N_MEMS:0]                            chain;
-    logic                                       chain_so;
-    logic                                       extra_q;
+    logic [N_MEMS-1:0]                          collar_so;
+    logic [CHAIN_EXTRA_MAX-1:0]                 extra_q;  // newest bit in [0]
     logic                                       repair_done;
     cmd_t                                       cmd_q;  // command of the previous cycle, in force on the memory ports now
 
@@ -231,13 +232,27 @@ module tb_top;
         .resp_i(resp),
         .chain_en_o(chain_en),
         .chain_si_o(chain[0]),
-        .chain_so_i(chain_so),
+        .chain_so_i(chain[N_MEMS]),
         .repair_done_o(repair_done)
     );
 
     // CHAIN FAULTS
-    always @(posedge clk) if (chain_en) extra_q <= chain[N_MEMS];
-    assign chain_so = links.chain_break[c] ? links.chain_stuck[c] : links.chain_extra[c] ? extra_q : chain[N_MEMS];
+    // One fault at a time, at the output of collar chain_at. The extra flops stand for shadow
+    // flops that the type table does not count, so they reset and clear as a collar's do.
+    always @(posedge clk)
+      if (!cluster_rst_n[c] || links.chain_extra[c] == 0 || cmd_q.mg_op == MG_CLEAR_SHADOW) extra_q <= '0;
+      else if (chain_en) extra_q <= {extra_q[CHAIN_EXTRA_MAX-2:0], collar_so[links.chain_at[c]]};
+
+    for (genvar m = 0; m < N_MEMS; m++) begin : g_chain
+      always_comb begin
+        chain[m+1] = collar_so[m];
+        if (links.chain_at[c] == m) begin
+          if (links.chain_stuck_on[c]) chain[m+1] = links.chain_stuck[c];
+          else if (links.chain_bypass[c]) chain[m+1] = m == 0 ? chain[0] : collar_so[m-1];
+          else if (links.chain_extra[c] != 0) chain[m+1] = extra_q[links.chain_extra[c]-1];
+        end
+      end
+    end
 
     always @(posedge clk) cmd_q <= cluster_cmd[c];
     always @(posedge clk) tb_env_pkg::cmd_now[c] = cluster_cmd[c];
@@ -285,7 +300,7 @@ module tb_top;
           .resp_o(resp[m]),
           .chain_en_i(chain_en),
           .chain_si_i(chain[m]),
-          .chain_so_o(chain[m+1]),
+          .chain_so_o(collar_so[m]),
           .repair_done_i(repair_done),
           .func_ce_i(func.ce),
           .func_we_i(func.we),
