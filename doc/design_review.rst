@@ -64,8 +64,8 @@ known-issues list, not here.
        The check is repeated before the CRC, and a late failure programs the
        CRC complement and reports an error. Configuration is locked during
        fuse operations (DR-5).
-     - fuse_chain_mismatch (nothing blown) and fuse_chain_late (CRC
-       complement, ERR_CHAIN)
+     - fuse_chain_mismatch (nothing blown), fuse_chain_late (CRC
+       complement, ERR_CHAIN) and fuse_chain_length
    * - DR-5
      - Budget 100, groups of types A (40) and B (50) running, active power
        90. Firmware raises A's weight to 60 mid-run. Active power reads 110,
@@ -230,5 +230,5 @@ sound. The cases below were fixed in the plan before the RTL was written.
      - low
      - Repair-done reaches only the clusters whose update passed. The
        others stay busy until software writes CTRL.RELEASE.
-     - boot_chain_broken
+     - boot_chain_broken, boot_chain_length
 

@@ -87,6 +87,10 @@ Top-level tests
      - small
      - Register map, strobes, PSLVERR cases, ERR_CONFIG, and a type table that disagrees with the
        collars (chain error, no update).
+   * - chain_length
+     - small, small_full
+     - Plain OPEN and OPEN_ALL loads over a chain one bit or one segment short or long or stuck at
+       0 or 1, with old contents or data that put the marker at the checked bits.
    * - test_time
      - mix_a, mix_b, mix_c
      - Run time within 115% of the model's lower bound on the three fixed mixes.
@@ -148,6 +152,14 @@ real-power check at the collars runs in every test.
      - small_full
      - Chain length mismatch before and during programming, locks during boot and fuse
        operations, a TAP reset during a pulse, the wafer-sort flow with image decode and reboot.
+   * - fuse_chain_length
+     - small_full
+     - The chain_length faults in the count read-out (refused, nothing blown) and the program
+       read-out (header blown, CRC complement), with new spares that put the marker in place.
+   * - boot_chain_length
+     - small_full
+     - The chain_length faults at boot from a chip reset and after a hub reset alone, with
+       records or old contents that put the marker in place.
    * - random_chips_fuse
      - small_full
      - Seeded chips that program a pass, decode the image, reboot and re-test.

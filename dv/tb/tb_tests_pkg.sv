@@ -14,6 +14,7 @@ package tb_tests_pkg;
 `include "tb_tests_timing.svh"
 `include "tb_tests_regs.svh"
 `include "tb_tests_chain.svh"
+`include "tb_tests_length.svh"
 `include "tb_tests_sched.svh"
 `include "tb_jtag_driver.svh"
 `include "tb_jtag_bitbang.svh"
@@ -183,6 +184,18 @@ package tb_tests_pkg;
         end
         "fuse_refused_header": begin
           test_fuse_refused_header t = new();
+          test = t;
+        end
+        "chain_length": begin
+          test_chain_length t = new();
+          test = t;
+        end
+        "fuse_chain_length": begin
+          test_fuse_chain_length t = new();
+          test = t;
+        end
+        "boot_chain_length": begin
+          test_boot_chain_length t = new();
           test = t;
         end
         "fuse_chain_mismatch": begin
