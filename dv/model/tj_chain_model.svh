@@ -132,11 +132,11 @@ class tj_chain_model;
   endfunction
 
   // MARKER AND LENGTH CHECK
-  // A load passes only when exactly L+16 bits came out, bits 0 to L-1 all zero after the clear
-  // and bits L to L+15 the marker.
-  static function bit stream_ok(bit out[$], int length);
+  // Exactly L+16 bits out, bits L to L+15 the marker and, after a clear with nothing captured,
+  // bits 0 to L-1 all zero.
+  static function bit stream_ok(bit out[$], int length, bit cleared = 1);
     if (out.size() != length + MARKER_W) return 0;
-    for (int k = 0; k < length; k++) if (out[k]) return 0;
+    if (cleared) for (int k = 0; k < length; k++) if (out[k]) return 0;
     for (int b = 0; b < MARKER_W; b++) if (out[length+b] != MARKER[b]) return 0;
     return 1;
   endfunction

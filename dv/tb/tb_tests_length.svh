@@ -266,7 +266,6 @@ class test_chain_length extends tb_length_test;
   virtual task run_case();
     repair_state_t old_image[int];
     repair_state_t data_image[int];
-    repair_state_t seen[int];
     bit data[$];
     bit out[$];
 
@@ -304,7 +303,7 @@ class test_chain_length extends tb_length_test;
     collar_states(states);
     opened = chain.open(command == 2 ? LCH_OPEN : command == 1 ? LCH_OPEN_NEW : LCH_OPEN_ALL, states);
     chain.shift_load(data, out);
-    passed = opened && tj_chain_model::stream_ok(out, length);
+    passed = opened && tj_chain_model::stream_ok(out, length, command == 2);
 
     env.apb.write(REG_ERROR, 32'h0);
     env.chain_command(cluster, command);
