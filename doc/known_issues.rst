@@ -215,6 +215,13 @@ Weaknesses found by reasoning
 - **Gaps between phases.** The number of idle cycles between sections and
   phases on a cluster's cmd_o is not specified, so only the sequence within
   a section is checked cycle by cycle.
+- **Chain flops outside the collars.** The length check relies on every
+  chain flop being a shadow flop that MG_CLEAR_SHADOW clears. Flops added in
+  the chain wiring at integration (retiming flops, for example) keep their
+  contents. With 16 or more of them between chain_si_o and collar 0, they
+  hold the last data bits of the previous load, and a boot after a hub reset
+  alone passes if those bits equal the marker. The testbench's extra flops
+  clear like shadow flops, so no test covers this case.
 
 Test failures
 -------------
