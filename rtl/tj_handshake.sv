@@ -22,41 +22,39 @@ module tj_handshake #(
     output logic              dst_peer_rst_o   // source in reset or recovering
 );
 
-  // Each side leaves reset with its recovery code at CODE_RESET and steps it
-  // along CODE_SECOND and CODE_THIRD to CODE_READY, setting one more bit at
-  // each step. It moves one step only when the other side mirrors the current
-  // code back, and the other side mirrors only while it holds nothing in
-  // flight. A mirror still in the synchronizers from before the reset can
-  // answer at most the first two steps, so the third answer is fresh and the
-  // other side has dropped every old word by then. No step depends on a cycle
-  // count, so a stopped or slow clock only delays recovery.
-  //
-  // A code can step twice, or fall back to CODE_RESET, between two samples
-  // of the other side, and its bits then cross as a mix of old and new values
-  // for a cycle. The codes are therefore a thermometer and not a Gray count.
-  // Every code but CODE_READY has the top bit clear, so a mix reads as
-  // CODE_READY only when it equals the old or the new code, as if the change
-  // had been sampled a cycle later or earlier.
-  localparam int CODE_W = 3;
-  localparam logic [CODE_W-1:0] CODE_RESET = 3'b000;
-  localparam logic [CODE_W-1:0] CODE_SECOND = 3'b001;
-  localparam logic [CODE_W-1:0] CODE_THIRD = 3'b011;
-  localparam logic [CODE_W-1:0] CODE_READY = 3'b111;
+  // Only single-bit signals cross, so a late bit can delay a change by a
+  // cycle but never make up a value. After a reset a side holds its
+  // recovering flag and toggles its step bit RECOVERY_STEPS times, each time
+  // only once the other side mirrors the current step bit back. Up to four
+  // mirrors from before the reset can still be on their way (the mirror flop,
+  // two synchronizer flops and a bit that settles late), so the last two
+  // steps are always answered by the other side after it has seen the flag
+  // and dropped its word.
+  localparam int RECOVERY_STEPS = 6;
+  localparam int STEP_W = $clog2(RECOVERY_STEPS + 1);
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(RECOVERY_STEPS - 1);
+  localparam int LINK_W = 4;
 
-  function automatic logic [CODE_W-1:0] next_code(logic [CODE_W-1:0] code);
-    case (code)
-      CODE_RESET:  return CODE_SECOND;
-      CODE_SECOND: return CODE_THIRD;
-      default:     return CODE_READY;
-    endcase
-  endfunction
+  // A side leaves reset with its step bit at 0, and its synchronizer reads
+  // the mirror as 1, so only a real sample can answer a step. The mirror flop
+  // and the synchronized peer step bit leave reset at 0 and 1 instead, so
+  // after a reset of both sides the first two steps are usually answered at
+  // once. Both are among the stale mirrors counted above.
+  localparam logic STEP_RESET = 1'b0;
+  localparam logic MIRROR_RESET = 1'b0;
+  localparam logic [LINK_W-1:0] LINK_RESET = {1'b1, 1'b0, 1'b1, 1'b1};  // handshake, recovering, step, mirror
 
-  logic [CODE_W-1:0] src_code_q;
-  logic [CODE_W-1:0] src_code_d;
-  logic [CODE_W-1:0] src_mirror_q;  // destination code, mirrored back
-  logic [CODE_W-1:0] src_mirror_d;
-  logic [CODE_W-1:0] src_peer_code;  // synchronized from the destination
-  logic [CODE_W-1:0] src_peer_mirror;
+  logic src_recovering_q;
+  logic src_recovering_d;
+  logic [STEP_W-1:0] src_steps_q;
+  logic [STEP_W-1:0] src_steps_d;
+  logic src_step_q;
+  logic src_step_d;
+  logic src_step_taken;
+  logic src_mirror_q;  // destination step bit, mirrored back
+  logic src_mirror_d;
+  logic src_peer_step;  // synchronized from the destination
+  logic src_peer_mirror;
   logic src_peer_recovering;
   logic src_req_q;
   logic src_req_d;
@@ -68,12 +66,17 @@ module tj_handshake #(
   logic src_accept;
   logic src_ack;
 
-  logic [CODE_W-1:0] dst_code_q;
-  logic [CODE_W-1:0] dst_code_d;
-  logic [CODE_W-1:0] dst_mirror_q;  // source code, mirrored back
-  logic [CODE_W-1:0] dst_mirror_d;
-  logic [CODE_W-1:0] dst_peer_code;  // synchronized from the source
-  logic [CODE_W-1:0] dst_peer_mirror;
+  logic dst_recovering_q;
+  logic dst_recovering_d;
+  logic [STEP_W-1:0] dst_steps_q;
+  logic [STEP_W-1:0] dst_steps_d;
+  logic dst_step_q;
+  logic dst_step_d;
+  logic dst_step_taken;
+  logic dst_mirror_q;  // source step bit, mirrored back
+  logic dst_mirror_d;
+  logic dst_peer_step;  // synchronized from the source
+  logic dst_peer_mirror;
   logic dst_peer_recovering;
   logic dst_ack_q;
   logic dst_ack_d;
@@ -84,31 +87,32 @@ module tj_handshake #(
   logic dst_capture;
 
   // SOURCE SIDE
-  // The peer code and mirror come out of reset as CODE_READY, which matches
-  // no recovery step, and the acknowledge as high, so nothing is trusted
-  // before the synchronizers hold real samples.
+  // The acknowledge comes out of reset as high, so no word is accepted
+  // before the synchronizer holds real samples.
   tj_sync2 #(
-      .WIDTH      (1 + 2 * CODE_W),
-      .RESET_VALUE({1'b1, CODE_READY, CODE_READY}),
+      .WIDTH      (LINK_W),
+      .RESET_VALUE(LINK_RESET),
       .ASYNC_RESET(SRC_ASYNC_RESET)
   ) u_src_sync (
       .clk  (src_clk),
       .rst_n(src_rst_n),
-      .d_i  ({dst_ack_q, dst_code_q, dst_mirror_q}),
-      .q_o  ({src_ack, src_peer_code, src_peer_mirror})
+      .d_i  ({dst_ack_q, dst_recovering_q, dst_step_q, dst_mirror_q}),
+      .q_o  ({src_ack, src_peer_recovering, src_peer_step, src_peer_mirror})
   );
 
-  assign src_peer_recovering = src_peer_code != CODE_READY;
-
   // A synchronous reset acts only at the next edge, so the port refuses words while it is low.
-  assign src_ready_o = src_rst_n && src_code_q == CODE_READY && !src_req_q && !src_ack &&
-      !src_peer_recovering;
+  assign src_ready_o = src_rst_n && !src_recovering_q && !src_req_q && !src_ack && !src_peer_recovering;
   assign src_accept = src_valid_i && src_ready_o;
+  assign src_step_taken = src_recovering_q && src_peer_mirror == src_step_q;
 
   always_comb begin
-    src_code_d = src_code_q;
-    if (src_code_q != CODE_READY && src_peer_mirror == src_code_q) begin
-      src_code_d = next_code(src_code_q);
+    src_recovering_d = src_recovering_q;
+    src_steps_d = src_steps_q;
+    src_step_d = src_step_q;
+    if (src_step_taken) begin
+      src_step_d = !src_step_q;
+      src_steps_d = src_steps_q + 1'b1;
+      src_recovering_d = src_steps_q != LAST_STEP;
     end
 
     src_done_d = src_req_q && src_ack;
@@ -121,39 +125,50 @@ module tj_handshake #(
     end
 
     // Mirrored a cycle after the request has dropped, never in the same edge.
-    src_mirror_d = src_req_q ? src_mirror_q : src_peer_code;
+    src_mirror_d = src_mirror_q;
+    if (!src_req_q && (src_peer_recovering || src_recovering_q)) begin
+      src_mirror_d = src_peer_step;
+    end
   end
 
   if (SRC_ASYNC_RESET) begin : g_src_async
     always_ff @(posedge src_clk or negedge src_rst_n) begin
       if (!src_rst_n) begin
-        src_code_q   <= CODE_RESET;
-        src_mirror_q <= CODE_READY;
-        src_req_q    <= 1'b0;
-        src_done_q   <= 1'b0;
-        src_drop_q   <= 1'b0;
+        src_recovering_q <= 1'b1;
+        src_steps_q      <= '0;
+        src_step_q       <= STEP_RESET;
+        src_mirror_q     <= MIRROR_RESET;
+        src_req_q        <= 1'b0;
+        src_done_q       <= 1'b0;
+        src_drop_q       <= 1'b0;
       end else begin
-        src_code_q   <= src_code_d;
-        src_mirror_q <= src_mirror_d;
-        src_req_q    <= src_req_d;
-        src_done_q   <= src_done_d;
-        src_drop_q   <= src_drop_d;
+        src_recovering_q <= src_recovering_d;
+        src_steps_q      <= src_steps_d;
+        src_step_q       <= src_step_d;
+        src_mirror_q     <= src_mirror_d;
+        src_req_q        <= src_req_d;
+        src_done_q       <= src_done_d;
+        src_drop_q       <= src_drop_d;
       end
     end
   end else begin : g_src_sync
     always_ff @(posedge src_clk) begin
       if (!src_rst_n) begin
-        src_code_q   <= CODE_RESET;
-        src_mirror_q <= CODE_READY;
-        src_req_q    <= 1'b0;
-        src_done_q   <= 1'b0;
-        src_drop_q   <= 1'b0;
+        src_recovering_q <= 1'b1;
+        src_steps_q      <= '0;
+        src_step_q       <= STEP_RESET;
+        src_mirror_q     <= MIRROR_RESET;
+        src_req_q        <= 1'b0;
+        src_done_q       <= 1'b0;
+        src_drop_q       <= 1'b0;
       end else begin
-        src_code_q   <= src_code_d;
-        src_mirror_q <= src_mirror_d;
-        src_req_q    <= src_req_d;
-        src_done_q   <= src_done_d;
-        src_drop_q   <= src_drop_d;
+        src_recovering_q <= src_recovering_d;
+        src_steps_q      <= src_steps_d;
+        src_step_q       <= src_step_d;
+        src_mirror_q     <= src_mirror_d;
+        src_req_q        <= src_req_d;
+        src_done_q       <= src_done_d;
+        src_drop_q       <= src_drop_d;
       end
     end
   end
@@ -174,24 +189,27 @@ module tj_handshake #(
   // The request comes out of reset as high, so the destination mirrors
   // nothing until it has seen the request low.
   tj_sync2 #(
-      .WIDTH      (1 + 2 * CODE_W),
-      .RESET_VALUE({1'b1, CODE_READY, CODE_READY}),
+      .WIDTH      (LINK_W),
+      .RESET_VALUE(LINK_RESET),
       .ASYNC_RESET(DST_ASYNC_RESET)
   ) u_dst_sync (
       .clk  (dst_clk),
       .rst_n(dst_rst_n),
-      .d_i  ({src_req_q, src_code_q, src_mirror_q}),
-      .q_o  ({dst_req, dst_peer_code, dst_peer_mirror})
+      .d_i  ({src_req_q, src_recovering_q, src_step_q, src_mirror_q}),
+      .q_o  ({dst_req, dst_peer_recovering, dst_peer_step, dst_peer_mirror})
   );
 
-  assign dst_peer_recovering = dst_peer_code != CODE_READY;
-  assign dst_capture = dst_code_q == CODE_READY && dst_req && !dst_peer_recovering && !dst_ack_q &&
-      !dst_valid_q;
+  assign dst_capture = !dst_recovering_q && dst_req && !dst_peer_recovering && !dst_ack_q && !dst_valid_q;
+  assign dst_step_taken = dst_recovering_q && dst_peer_mirror == dst_step_q;
 
   always_comb begin
-    dst_code_d = dst_code_q;
-    if (dst_code_q != CODE_READY && dst_peer_mirror == dst_code_q) begin
-      dst_code_d = next_code(dst_code_q);
+    dst_recovering_d = dst_recovering_q;
+    dst_steps_d = dst_steps_q;
+    dst_step_d = dst_step_q;
+    if (dst_step_taken) begin
+      dst_step_d = !dst_step_q;
+      dst_steps_d = dst_steps_q + 1'b1;
+      dst_recovering_d = dst_steps_q != LAST_STEP;
     end
 
     // A word already presented stays until it is taken, also when the source resets.
@@ -206,35 +224,46 @@ module tj_handshake #(
       dst_ack_d = 1'b0;
     end
 
-    dst_mirror_d = dst_req || dst_ack_q || dst_valid_q ? dst_mirror_q : dst_peer_code;
+    dst_mirror_d = dst_mirror_q;
+    if (!dst_req && !dst_ack_q && !dst_valid_q && (dst_peer_recovering || dst_recovering_q)) begin
+      dst_mirror_d = dst_peer_step;
+    end
   end
 
   if (DST_ASYNC_RESET) begin : g_dst_async
     always_ff @(posedge dst_clk or negedge dst_rst_n) begin
       if (!dst_rst_n) begin
-        dst_code_q   <= CODE_RESET;
-        dst_mirror_q <= CODE_READY;
-        dst_ack_q    <= 1'b0;
-        dst_valid_q  <= 1'b0;
+        dst_recovering_q <= 1'b1;
+        dst_steps_q      <= '0;
+        dst_step_q       <= STEP_RESET;
+        dst_mirror_q     <= MIRROR_RESET;
+        dst_ack_q        <= 1'b0;
+        dst_valid_q      <= 1'b0;
       end else begin
-        dst_code_q   <= dst_code_d;
-        dst_mirror_q <= dst_mirror_d;
-        dst_ack_q    <= dst_ack_d;
-        dst_valid_q  <= dst_valid_d;
+        dst_recovering_q <= dst_recovering_d;
+        dst_steps_q      <= dst_steps_d;
+        dst_step_q       <= dst_step_d;
+        dst_mirror_q     <= dst_mirror_d;
+        dst_ack_q        <= dst_ack_d;
+        dst_valid_q      <= dst_valid_d;
       end
     end
   end else begin : g_dst_sync
     always_ff @(posedge dst_clk) begin
       if (!dst_rst_n) begin
-        dst_code_q   <= CODE_RESET;
-        dst_mirror_q <= CODE_READY;
-        dst_ack_q    <= 1'b0;
-        dst_valid_q  <= 1'b0;
+        dst_recovering_q <= 1'b1;
+        dst_steps_q      <= '0;
+        dst_step_q       <= STEP_RESET;
+        dst_mirror_q     <= MIRROR_RESET;
+        dst_ack_q        <= 1'b0;
+        dst_valid_q      <= 1'b0;
       end else begin
-        dst_code_q   <= dst_code_d;
-        dst_mirror_q <= dst_mirror_d;
-        dst_ack_q    <= dst_ack_d;
-        dst_valid_q  <= dst_valid_d;
+        dst_recovering_q <= dst_recovering_d;
+        dst_steps_q      <= dst_steps_d;
+        dst_step_q       <= dst_step_d;
+        dst_mirror_q     <= dst_mirror_d;
+        dst_ack_q        <= dst_ack_d;
+        dst_valid_q      <= dst_valid_d;
       end
     end
   end

@@ -14,9 +14,11 @@ module tj_handshake_chk #(
     input logic              src_req_q,
     input logic              src_ack,
     input logic              src_peer_recovering,
-    input logic [       2:0] src_code_q,
-    input logic [       2:0] src_mirror_q,
-    input logic [       2:0] src_peer_mirror,
+    input logic              src_recovering_q,
+    input logic [       2:0] src_steps_q,
+    input logic              src_step_q,
+    input logic              src_mirror_q,
+    input logic              src_peer_mirror,
     input logic              src_accept,
     input logic [DATA_W-1:0] src_data_q,
     input logic              dst_clk,
@@ -28,13 +30,15 @@ module tj_handshake_chk #(
     input logic              dst_valid_q,
     input logic              dst_req,
     input logic              dst_peer_recovering,
-    input logic [       2:0] dst_code_q,
-    input logic [       2:0] dst_mirror_q,
-    input logic [       2:0] dst_peer_mirror,
+    input logic              dst_recovering_q,
+    input logic [       2:0] dst_steps_q,
+    input logic              dst_step_q,
+    input logic              dst_mirror_q,
+    input logic              dst_peer_mirror,
     input logic              dst_capture
 );
 
-  localparam logic [2:0] CODE_READY = 3'b111;
+  localparam logic [2:0] RECOVERY_STEPS = 3'd6;
   localparam logic [1:0] LATE_EDGES = 2'd2;  // destination edges that may still see a reset source's request
   localparam logic [2:0] PRESENT_CYCLES = 3'd3;  // destination cycles from acceptance to presentation
 
@@ -194,7 +198,7 @@ module tj_handshake_chk #(
 
   src_ready_only_when_idle :
   assert property (@(posedge src_clk) disable iff (src_off) src_ready_o |-> !src_req_q && !src_peer_recovering &&
-      src_code_q == CODE_READY)
+      !src_recovering_q)
   else $error("tj_handshake_chk: source ready with a request pending or a side recovering");
 
   src_request_held :
@@ -210,17 +214,21 @@ module tj_handshake_chk #(
   assert property (@(posedge src_clk) disable iff (src_off) !(src_done_o && src_drop_o))
   else $error("tj_handshake_chk: word both taken and dropped");
 
-  src_code_on_mirror :
+  src_step_on_mirror :
   assert property (@(posedge src_clk) disable iff (src_off) src_steady && !$stable(
-      src_code_q
+      src_step_q
   ) |-> $past(
-      src_peer_mirror == src_code_q
+      src_recovering_q && src_peer_mirror == src_step_q
   ))
-  else $error("tj_handshake_chk: source recovery stepped without its code mirrored back");
+  else $error("tj_handshake_chk: source recovery stepped without its step bit mirrored back");
+
+  src_recovery_counted :
+  assert property (@(posedge src_clk) disable iff (src_off) src_recovering_q == (src_steps_q != RECOVERY_STEPS))
+  else $error("tj_handshake_chk: source recovery ended after %0d steps", src_steps_q);
 
   src_mirror_when_clear :
   assert property (@(posedge src_clk) disable iff (src_off) src_steady && !$stable(src_mirror_q) |-> !$past(src_req_q))
-  else $error("tj_handshake_chk: source mirrored a code with a request pending");
+  else $error("tj_handshake_chk: source mirrored a step bit with a request pending");
 
   // DESTINATION SIDE
   dst_valid_held :
@@ -234,17 +242,21 @@ module tj_handshake_chk #(
   else $error("tj_handshake_chk: new word presented before the acknowledge completed");
 
   dst_capture_when_ready :
-  assert property (@(posedge dst_clk) disable iff (dst_off) dst_capture |-> dst_code_q == CODE_READY &&
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_capture |-> !dst_recovering_q &&
       !dst_peer_recovering && dst_req)
   else $error("tj_handshake_chk: word captured during reset recovery");
 
-  dst_code_on_mirror :
+  dst_step_on_mirror :
   assert property (@(posedge dst_clk) disable iff (dst_off) dst_steady && !$stable(
-      dst_code_q
+      dst_step_q
   ) |-> $past(
-      dst_peer_mirror == dst_code_q
+      dst_recovering_q && dst_peer_mirror == dst_step_q
   ))
-  else $error("tj_handshake_chk: destination recovery stepped without its code mirrored back");
+  else $error("tj_handshake_chk: destination recovery stepped without its step bit mirrored back");
+
+  dst_recovery_counted :
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_recovering_q == (dst_steps_q != RECOVERY_STEPS))
+  else $error("tj_handshake_chk: destination recovery ended after %0d steps", dst_steps_q);
 
   dst_mirror_when_clear :
   assert property (@(posedge dst_clk) disable iff (dst_off) dst_steady && !$stable(
@@ -252,11 +264,11 @@ module tj_handshake_chk #(
   ) |-> $past(
       !dst_req && !dst_ack_q && !dst_valid_q
   ))
-  else $error("tj_handshake_chk: destination mirrored a code with a word in flight");
+  else $error("tj_handshake_chk: destination mirrored a step bit with a word in flight");
 
   // The word seen by the destination never moves while its request is up.
   dst_sees_stable_word :
-  assert property (@(posedge dst_clk) disable iff (dst_off) dst_steady && dst_code_q == CODE_READY && dst_req && $past(
+  assert property (@(posedge dst_clk) disable iff (dst_off) dst_steady && !dst_recovering_q && dst_req && $past(
       dst_req
   ) |-> $stable(
       src_data_q

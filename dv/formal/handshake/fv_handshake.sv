@@ -25,8 +25,6 @@ module fv_handshake #(
   localparam int NOTICE_ROUNDS = 3;  // rounds until both sides see the other ready
   localparam int READY_ROUNDS = 8;  // rounds from a delivery until the source is ready
 
-  localparam logic [2:0] CODE_READY = 3'b111;
-
   logic src_ready;
   logic src_done;
   logic src_drop;
@@ -163,6 +161,26 @@ module fv_handshake #(
 
   assign reset_since = epoch_q != epoch_seen_q || dst_epoch_q != dst_epoch_seen_q;
 
+  // Resets after the start, for the covers
+  logic src_reset_later_q;
+  logic dst_reset_later_q;
+
+  always_ff @(posedge src_clk) begin
+    if (check_rst) begin
+      src_reset_later_q <= 1'b0;
+    end else if (src_held) begin
+      src_reset_later_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (check_rst) begin
+      dst_reset_later_q <= 1'b0;
+    end else if (dst_held) begin
+      dst_reset_later_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge dst_clk) begin
     epoch_seen_q <= epoch_q;
     dst_epoch_seen_q <= dst_epoch_q;
@@ -281,37 +299,37 @@ module fv_handshake #(
   end
 
   // RECOVERY
-  // A side that is recovering must step its code within one round trip,
+  // A side that is recovering must take its next step within one round trip,
   // counted in rounds from its last step or the later end of the resets.
   // Rounds in which the destination presents a word are not counted, because
-  // it mirrors nothing then and waits on its user. Once both codes are at
-  // CODE_READY, both sides must see the other as ready within NOTICE_ROUNDS.
-  logic [2:0] src_code_seen_q;
-  logic [2:0] dst_code_seen_q;
+  // it mirrors nothing then and waits on its user. Once neither side is
+  // recovering, both must see the other as ready within NOTICE_ROUNDS.
+  logic [2:0] src_steps_seen_q;
+  logic [2:0] dst_steps_seen_q;
   logic step_stall;
-  logic [2:0] src_step_wait_q;  // rounds since the source code last moved
+  logic [2:0] src_step_wait_q;  // rounds since the source last stepped
   logic [2:0] dst_step_wait_q;
-  logic [1:0] notice_wait_q;  // rounds since both codes reached CODE_READY
+  logic [1:0] notice_wait_q;  // rounds since both sides ended recovery
 
   assign step_stall = src_held || dst_held || reset_since || dst_valid;
 
   always_ff @(posedge dst_clk) begin
-    src_code_seen_q <= u_handshake.src_code_q;
-    dst_code_seen_q <= u_handshake.dst_code_q;
-    if (check_rst || step_stall || u_handshake.src_code_q != src_code_seen_q ||
-        u_handshake.src_code_q == CODE_READY) begin
+    src_steps_seen_q <= u_handshake.src_steps_q;
+    dst_steps_seen_q <= u_handshake.dst_steps_q;
+    if (check_rst || step_stall || u_handshake.src_steps_q != src_steps_seen_q ||
+        !u_handshake.src_recovering_q) begin
       src_step_wait_q <= '0;
     end else if (round && src_step_wait_q != '1) begin
       src_step_wait_q <= src_step_wait_q + 3'd1;
     end
-    if (check_rst || step_stall || u_handshake.dst_code_q != dst_code_seen_q ||
-        u_handshake.dst_code_q == CODE_READY) begin
+    if (check_rst || step_stall || u_handshake.dst_steps_q != dst_steps_seen_q ||
+        !u_handshake.dst_recovering_q) begin
       dst_step_wait_q <= '0;
     end else if (round && dst_step_wait_q != '1) begin
       dst_step_wait_q <= dst_step_wait_q + 3'd1;
     end
-    if (check_rst || step_stall || u_handshake.src_code_q != CODE_READY ||
-        u_handshake.dst_code_q != CODE_READY || !src_peer_rst && !dst_peer_rst) begin
+    if (check_rst || step_stall || u_handshake.src_recovering_q || u_handshake.dst_recovering_q ||
+        !src_peer_rst && !dst_peer_rst) begin
       notice_wait_q <= '0;
     end else if (round && notice_wait_q != '1) begin
       notice_wait_q <= notice_wait_q + 2'd1;
@@ -378,6 +396,8 @@ module fv_handshake #(
       end
       c_word_done : cover (src_done && taken == 3'd1);
       c_word_after_resets : cover (deliver && RESETS && late_q > LATE_EDGES && taken == 3'd0);
+      c_word_after_src_reset : cover (deliver && word_live_q && src_reset_later_q && taken == 3'd0);
+      c_word_after_dst_reset : cover (deliver && dst_reset_later_q && taken == 3'd0);
       c_present_slowest : cover (present && present_wait_q == PRESENT_CYCLES);
       if (!FREE_CLOCKS) begin
         c_step_slowest : cover (src_step_wait_q == STEP_ROUNDS - 1 || dst_step_wait_q == STEP_ROUNDS - 1);
