@@ -316,14 +316,12 @@ module fv_handshake #(
   always_ff @(posedge dst_clk) begin
     src_steps_seen_q <= u_handshake.src_steps_q;
     dst_steps_seen_q <= u_handshake.dst_steps_q;
-    if (check_rst || step_stall || u_handshake.src_steps_q != src_steps_seen_q ||
-        !u_handshake.src_recovering_q) begin
+    if (check_rst || step_stall || u_handshake.src_steps_q != src_steps_seen_q || !u_handshake.src_recovering_q) begin
       src_step_wait_q <= '0;
     end else if (round && src_step_wait_q != '1) begin
       src_step_wait_q <= src_step_wait_q + 3'd1;
     end
-    if (check_rst || step_stall || u_handshake.dst_steps_q != dst_steps_seen_q ||
-        !u_handshake.dst_recovering_q) begin
+    if (check_rst || step_stall || u_handshake.dst_steps_q != dst_steps_seen_q || !u_handshake.dst_recovering_q) begin
       dst_step_wait_q <= '0;
     end else if (round && dst_step_wait_q != '1) begin
       dst_step_wait_q <= dst_step_wait_q + 3'd1;
