@@ -468,18 +468,17 @@ The three tasks of ``handshake_mixed`` repeat the reset tasks with a
 synchronizer model (``fv_sync2_skew``) in place of tj_sync2. When two or more
 bits of its input have changed since its last edge, any of them but not all
 may be sampled at the old value, once, so the bus shows any mix of old and
-new bits for one cycle. A mix can hold back every bit of one field (a
-recovery code, say) while another field moves, which delays that field by a
-cycle. The harness parameter MIXED_SAMPLES therefore adds one edge to each
-bound that counts synchronizer edges: 4 destination cycles for presentation,
-3 late destination edges after a source reset, and 3 source edges for a
-destination reset to stop acceptance. The other tasks keep tj_sync2 and the
-bounds of 3, 2 and 2.
+new bits for one cycle. Every bit that crosses is a signal of its own, so a
+mix only delays some of them by a cycle. The harness parameter MIXED_SAMPLES
+therefore adds one edge to each bound that counts synchronizer edges: 4
+destination cycles for presentation, 3 late destination edges after a source
+reset, and 3 source edges for a destination reset to stop acceptance. The
+other tasks keep tj_sync2 and the bounds of 3, 2 and 2.
 
-The recovery code moves one step per round trip, and a round trip takes a
-different number of cycles on each side, so the harness counts rounds. A
-round ends at a destination edge that follows at least one source edge since
-the previous destination edge. Every round holds an edge of each clock.
+A recovery step takes one round trip, and a round trip takes a different
+number of cycles on each side, so the harness counts rounds. A round ends at
+a destination edge that follows at least one source edge since the previous
+destination edge. Every round holds an edge of each clock.
 
 Properties
 ~~~~~~~~~~
@@ -501,10 +500,10 @@ a_present_in_time    an accepted word is presented within 3 destination
                      reset or the destination is reset after the second
                      source edge before acceptance (the third with mixed
                      samples)
-a_step_in_time       a recovering side steps its code within 6 rounds of its
-                     last step or of the end of the resets
-a_notice_in_time     once both codes are ready, both sides see the other as
-                     ready within 3 rounds
+a_step_in_time       a recovering side takes its next step within 6 rounds
+                     of its last step or of the end of the resets
+a_notice_in_time     once neither side is recovering, both sides see the
+                     other as ready within 3 rounds
 a_ready_in_time      after a delivery the source is ready again within 8
                      rounds
 ==================== ========================================================
@@ -516,75 +515,82 @@ The last three properties assume fair clocks and are checked only without
 FREE_CLOCKS. a_present_in_time holds for any clocks, because the request
 needs two destination edges to cross and the capture one more.
 
-The three recovery steps and the notice give the bound the crossing owes
-after a reset: at most 3 x 6 + 3 = 21 rounds from the end of the later reset
+The six recovery steps and the notice give the bound the crossing owes
+after a reset: at most 6 x 6 + 3 = 39 rounds from the end of the later reset
 until both sides are ready, with the destination idle. At 50 MHz tck and
 400 MHz clk a round is one tck cycle.
 
-Covers show a word completed, a word delivered after resets, and each bound
-reached exactly: a word presented on the third destination cycle (step 44), a
-step that waits 5 rounds (step 15) and a notice that waits 2 rounds (step
-38).
+Covers show a word completed, a word delivered after resets, a word
+delivered after a later reset of each side, and each bound reached exactly.
+The steps are in the results below.
 
 Results
 ~~~~~~~
 
 ========================= ===== ============ ===== ============ ======== ======
-Task                      Mode  Engine       Depth Clocks and   Status   CPU
+Task                      Mode  Engine       Depth Clocks and   Status   Time
                                                    resets
 ========================= ===== ============ ===== ============ ======== ======
-handshake_reset_sync      bmc   abc bmc3     56    free, sync   PASS     63 s
-handshake_reset_async     bmc   abc bmc3     56    free, source PASS     24 s
+handshake_reset_sync      bmc   abc bmc3     56    free, sync   PASS     280 s
+handshake_reset_async     bmc   abc bmc3     56    free, source PASS     185 s
                                                    async
-handshake_reset_dst_async bmc   abc bmc3     56    free,        PASS     124 s
+handshake_reset_dst_async bmc   abc bmc3     56    free,        PASS     472 s
                                                    destination
                                                    async
-handshake_progress        bmc   abc bmc3     32    fair, sync   PASS     202 s
-handshake_cover           cover smtbmc yices 52    fair, sync   PASS     119 s
-handshake_mixed_sync      bmc   abc bmc3     56    free, sync,  FAIL 45  654 s
+handshake_progress        bmc   abc bmc3     32    fair, sync   PASS     88 s
+handshake_cover           cover smtbmc yices 52    fair, sync   PASS     32 s
+handshake_mixed_sync      bmc   abc bmc3     56    free, sync,  PASS     661 s
                                                    mixed
-handshake_mixed_async     bmc   abc bmc3     56    free, source FAIL 45  350 s
+handshake_mixed_async     bmc   abc bmc3     56    free, source PASS     579 s
                                                    async, mixed
-handshake_mixed_dst_async bmc   abc bmc3     56    free,        FAIL 43  252 s
+handshake_mixed_dst_async bmc   abc bmc3     56    free,        PASS     692 s
                                                    destination
                                                    async, mixed
 ========================= ===== ============ ===== ============ ======== ======
 
-The depth is in global steps, and a failing task gives the step of its
-counterexample. The times are wall-clock seconds on a loaded machine, with
-the tasks run one or two at a time, elaboration included. The recovery codes
-became 3 bits wide for these runs, and the reset tasks take longer than the
-23, 27 and 33 s they took with 2-bit codes. The cover task presents its
-first word at step 44 and delivers a word after resets at step 44, so the
-reset tasks cover the recovery from the first reset, a word, and resets of
-either side around its transfer. Past depth 56 the reset tasks grow quickly
-(149 CPU seconds for handshake_reset_sync at depth 64 with 2-bit codes).
+The depth is in global steps. The times are wall-clock seconds on a machine
+with about twice as many runnable jobs as cores, elaboration included, with
+sby started once per task and up to three proofs running at once. Past depth 56 the
+reset tasks grow quickly. In handshake_mixed_dst_async the last frame alone
+took 257 of its 692 seconds.
 
-All three mixed tasks fail on a_deliver_data. In each trace both sides are
-reset close together, and the source's mirror jumps from CODE_SECOND (001)
-to CODE_READY (111) between two destination samples. The destination reads
-the mix 011 as the answer to its third step, so it takes all three answers
-from before its reset. It then captures the request of a word that the
-source has already dropped, while the source writes its next word into the
-data register, and delivers a word that was never handed over. The
-known-issues list keeps these failures.
+The cover task reaches its covers at these steps:
 
-With the earlier Gray codes (CODE_THIRD 11, CODE_READY 10) the mixed model
-failed sooner. handshake_mixed_sync and handshake_mixed_async failed on
-a_present_in_time at step 43, and handshake_mixed_dst_async on
-a_deliver_data at step 42. There the code itself changed in both bits
-between two samples, from CODE_THIRD to CODE_RESET in a reset or over two
-steps, and the other side read 10, CODE_READY, for one cycle. The source
-accepted a word while the destination was still recovering, and in the
-destination reset case the destination later captured that dropped word's
-request as above. The thermometer codes remove this case, because no mix of
-two other codes reads as CODE_READY.
+====================== ==== =================================================
+Cover                  Step Trace
+====================== ==== =================================================
+c_step_slowest         21   a step that waits 5 rounds
+c_notice_slowest       34   a notice that waits 2 rounds
+c_present_slowest      38   a word presented on its third destination cycle
+c_word_after_resets    38   a word delivered after the first recovery
+c_word_after_src_reset 38   a word delivered after a later source reset
+c_word_after_dst_reset 38   a word delivered after a later destination reset
+c_word_done            45   a word completed back to the source
+====================== ==== =================================================
+
+After a reset of both sides the reset values of the mirror flop and the
+synchronized step bit answer the first steps at once, so the first word
+crosses by step 38. Recovery from a reset of one side after a word has been
+delivered takes six full round trips. A cover run of the same
+harness at depth 90 with the two reset flags set only by a reset after a
+delivery (not kept as a task, 1012 s) first reached a word after such a
+source reset at step 70 and after such a destination reset at step 75. The
+proofs at depth 56 therefore cover resets during the first recovery and
+around the first words, and not a full recovery after a delivery.
+
+With the number of recovery steps cut from six to four, handshake_mixed_dst_async
+fails on a_deliver_data at step 48 (670 s). In that trace the destination is
+reset once it has recovered and the source is recovering, and the destination
+takes four steps on four consecutive edges on mirrors from before its reset.
+It then captures a request that the source had dropped and delivers a word
+that was never handed over. STEPFIVE
 
 handshake_progress is bounded well short of the bounds it checks. At depth
 32 it covers the first steps of the recovery from the first reset, where
 c_step_slowest is reached. It reaches no notice and no delivery, so
 a_notice_in_time and a_ready_in_time are not exercised in that task. The
-bounds of 6, 3 and 8 rounds come from these runs:
+bounds of 6, 3 and 8 rounds were set with the earlier recovery codes, whose
+steps took the same round trip, from these runs:
 
 - bmc finds a trace with a step bound of 5 (step 15) and with a notice bound
   of 2 (step 38). With a ready bound of 8 and resets it passes to depth 48.
@@ -594,11 +600,12 @@ bounds of 6, 3 and 8 rounds come from these runs:
   3 with resets on both sides. With a ready bound of 7 it fails on every seed
   tried (4 to 10), and with 8 it passes on seeds 4 to 18.
 
-We checked with the 2-bit codes that the progress properties can fail. With
-the recovery code held at its second step, handshake_progress fails on a_step_in_time at step
-27, and unit_formal fails on s_step_in_time. With the destination
-acknowledge never released, unit_formal fails on s_ready_in_time. The
-formal tasks do not reach that case at their depths.
+With the earlier codes we also checked that the progress properties can
+fail. With the recovery code held at its second step, handshake_progress
+failed on a_step_in_time at step 27, and unit_formal failed on
+s_step_in_time. With the destination acknowledge never released,
+unit_formal failed on s_ready_in_time. These runs were not repeated with
+the step bits.
 
 The concurrent forms run in unit_formal, which also runs tj_handshake_chk.
 That checker holds every word to the 3-cycle presentation bound in the TAP
@@ -607,7 +614,8 @@ tests at the top level.
 Not proved
 ~~~~~~~~~~
 
-- Transfers and resets past the depths above.
+- Transfers and resets past the depths above, in particular a full
+  recovery from a reset of one side after a word has been delivered.
 - a_notice_in_time and a_ready_in_time in formal, and a_step_in_time for a
   reset of one side after the first recovery. The unit bench checks them.
 - A word may still be presented on the first 2 destination edges after its

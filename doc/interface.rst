@@ -2564,13 +2564,13 @@ Cut off by a clk reset           0    1    1     1    its own   0
 
 An access in flight when clk is reset may or may not have taken effect
 before the reset, and it is never performed after it. After a clk reset the
-clk side of each crossing shows a recovery code to the tck side and accepts
-no TAP request until the tck side has dropped its pending request and
-mirrored the code back three times, which takes about 12 tck cycles once tck
-runs. A TAP write that was in flight when clk was reset is therefore never
-replayed into the fresh registers.
+clk side of each crossing shows its recovering bit to the tck side and
+accepts no TAP request until the tck side has dropped its pending request
+and answered six recovery steps, which takes at most 39 tck cycles once tck
+runs (see `Clock crossing`_). A TAP write that was in flight when clk was
+reset is therefore never replayed into the fresh registers.
 
-The tck side learns of a clk reset from the recovery code, at the latest on
+The tck side learns of a clk reset from the recovering bit, at the latest on
 the third rising edge of tck after the first clk edge of the reset (see
 `Clock crossing`_ for a synchronizer that settles late). An
 access started before that edge counts as in flight. If it has not yet
@@ -2654,61 +2654,68 @@ Clock crossing
 Every transfer between tck and clk goes through a crossing (tj_handshake)
 with a request, an acknowledge and one data word, which is held stable from
 the request until the acknowledge returns and is sampled without a
-synchronizer. The request, the acknowledge and the recovery codes below
-cross through two-flop synchronizers (tj_sync2), each bit on its own.
+synchronizer. Only single-bit signals cross, through two-flop synchronizers
+(tj_sync2), four in each direction:
 
-Each side shows the other a recovery code and mirrors back the code it sees
-from the other side. A side leaves reset at CODE_RESET and steps its code one
-place each time the other side mirrors the current code back. The other side
-mirrors only while it holds no word in flight, so by the third step it has
-dropped every word from before the reset. When every bit of a change is
-sampled at the same edge, a mirror still in flight from before the reset can
-answer at most the first two steps. Words cross
-only while both codes are CODE_READY. The steps count no cycles, so a slow or
-stopped clock delays recovery and never cuts it short.
+============= ============================= ==================================
+Signal        Source to destination         Destination to source
+============= ============================= ==================================
+Handshake     request (src_req_q)           acknowledge (dst_ack_q)
+Recovering    src_recovering_q              dst_recovering_q
+Step          src_step_q                    dst_step_q
+Mirror        destination step bit as the   source step bit as the
+              source last saw it            destination last saw it
+              (src_mirror_q)                (dst_mirror_q)
+============= ============================= ==================================
 
-=========== ===== ===================================
-Code        Value Meaning
-=========== ===== ===================================
-CODE_RESET  000   Left reset, nothing mirrored yet
-CODE_SECOND 001   First answer seen
-CODE_THIRD  011   Second answer seen
-CODE_READY  111   Third answer seen, words may cross
-=========== ===== ===================================
+A synchronizer that settles late can delay a change of one of these bits by
+a cycle, but it cannot make up a value, because no two of them are read as
+one code. Words are accepted and captured only while the side that acts is
+not recovering and sees the other side as not recovering. src_peer_rst_o
+and dst_peer_rst_o show the other side's recovering bit as it arrives from
+the synchronizer. After a side's own reset they read 0 until the
+synchronizer holds real samples.
 
-A synchronized bus can change in several bits at once, when a side is reset
-or when a code steps twice between two samples of the other side, and the
-other side can then sample any mix of old and new bits for one cycle. The
-codes form a thermometer, so that a mix of the codes themselves is harmless:
+A reset sets the side's recovering bit and clears its step bit. The side
+then takes six steps. It takes a step at an edge where the mirror it
+receives equals its own step bit, and the step toggles that bit. The sixth
+step clears the recovering bit. No step counts cycles, so a slow or stopped
+clock delays recovery and never cuts it short.
 
-- Every code other than CODE_READY has its top bit clear. A mix therefore
-  reads as CODE_READY only when it equals the old or the new code, as if the
-  change had been sampled a cycle later or earlier. A peer that is recovering
-  before and after the change is never taken for a ready one, so a mixed code
-  never lets a word be accepted or captured.
-- A mix of two codes either equals a code that lies between them in the
-  sequence or is not a code at all (010, 100, 101 or 110). A value that is
-  not a code reads as recovering and matches no code of the side that reads
-  it, so it answers no step.
-- In a reset, a mix that still shows the old request or acknowledge either
-  shows a recovering code, which stops every transfer, or the old code as
-  well, which is the same as seeing the reset a cycle later.
+A side that sees the other recovering drops what it holds. The source
+withdraws a pending request and reports the word on src_drop_o. The
+destination captures no new request, keeps a word it has already presented
+until its user takes it, and lowers the acknowledge once it sees the request
+low. A side mirrors the other's step bit only while it sees the other
+recovering or is recovering itself, and only while it holds nothing in
+flight. For the source that means no request pending. For the destination
+it means no request seen, the acknowledge low and no word presented.
 
-A mix of two mirrored codes that lies between them can answer a step that
-neither of them answers. When a mirror from before a reset jumps over a
-code, such a mix adds a third stale answer to the two that the recovery
-allows for, so the three steps are not enough in every case (see the
-known-issues list).
+When a side is reset, up to four mirrors from before the reset can still
+reach it: the other side's mirror flop, its two synchronizer flops and one
+bit that settles late. Each of them answers at most one step, so at least
+the last two steps are answered by mirrors that the other side made after it
+had seen the recovering bit and dropped what it held. Its request or
+acknowledge has then been low for a whole round trip when the recovering bit
+falls, and no request or acknowledge from before the reset is still in a
+synchronizer.
 
-A mixed sample can also delay what one side sees by a cycle, as a
-synchronizer that settles late can. Each bound of the TAP that counts tck or
-clk edges (the third tck edge on which the tck side learns of a clk reset,
-and the arrival of a REGACC answer) can then be one edge later.
+When both sides are reset, each mirrors the other while it recovers, and the
+two recoveries run independently and may end in either order. Recovery
+stalls only while the destination holds a word that its user has not taken.
 
-No code can reach CODE_RESET from every other code by changing one bit,
-because the steps must each change one bit as well. A reset can therefore
-change several bits, and the codes are chosen so that their own mixes are
-harmless instead.
+A step takes one round trip, at most 6 rounds, where a round contains an
+edge of each clock. Counted from the end of the later reset, with the
+destination holding no word, both sides end recovery within 36 rounds and
+see each other ready within 39. At 50 MHz tck and 400 MHz clk a round is one
+tck cycle. After a reset of both sides the reset values of the mirror flop
+(0) and of the synchronized step bit (1) usually answer the first steps at
+once, so recovery is shorter.
+
+A late-settling bit can also delay what one side sees by a cycle. Each bound
+of the TAP that counts tck or clk edges (the third tck edge on which the tck
+side learns of a clk reset, and the arrival of a REGACC answer) can then be
+one edge later.
 
 
 Fuse store and boot

@@ -13,8 +13,9 @@ Checks not in CI yet
   checked only on fail maps of up to three words (bounded at depths 9 and
   7), and the full analyzer with four spare rows and two spare columns is
   not proved. The handshake crossing's safety properties hold to depth 56
-  with free clocks and a synchronizer model that samples a bus changing in
-  several bits as any mix of old and new bits for a cycle. Its progress
+  with free clocks, with tj_sync2 and with a synchronizer model that samples
+  a bus changing in several bits as any mix of old and new bits for a cycle
+  (see the handshake recovery depth below). Its progress
   bounds (a recovery step within 6 rounds, notice within 3, ready again
   within 8) are checked by the proof only to depth 32, with plain
   synchronizers, which reaches the first recovery steps and no delivery,
@@ -148,19 +149,16 @@ Weaknesses found by reasoning
   argument in the specification but is not proved on its own.
 - **Analyzer load after finish.** What a lane load does between finish and
   result_valid is not specified. The analyzer proof assumes none comes.
-- **Handshake recovery with mixed samples.** A side counts three mirrored
-  answers after its reset, on the rule that at most two mirrors from before
-  the reset are still in flight. When both sides are reset close together, a
-  mirror from before the reset can jump from CODE_SECOND to CODE_READY
-  between two samples, and a mixed sample of that jump reads CODE_THIRD. The
-  side then takes all three answers from before its reset, becomes ready
-  while the request of a dropped word is still in its synchronizer, and
-  captures the data register while the next word is written into it. The
-  proofs of ``handshake_mixed`` find this at steps 43 to 45. Only a
-  synchronizer whose bits settle at different edges can produce it, so no
-  simulation shows it. We have no fix yet. By our reasoning more steps would
-  not remove it, because mixes can fill in every code between two stale
-  mirrors, so the recovery needs a different scheme.
+- **Handshake recovery depth.** After a reset a side takes six recovery
+  steps, because at most four mirrors from before the reset can still
+  answer one. That count is our reasoning, written in the specification's
+  Clock crossing section, and the proofs check it only as far as their
+  depth of 56 steps reaches. There they cover resets of either side during
+  the first recovery and around the first words. A reset of one side after
+  a delivered word, followed by a full recovery and a new word, first
+  appears at step 70 (source reset) and 75 (destination reset) of a cover
+  run, so no proof reaches it. The unit and TAP benches run such resets
+  with plain synchronizers only.
 - **Synchronizers in simulation.** tj_sync2 samples every bit on time in
   simulation, so no test sees a bus sampled as a mix of old and new bits or
   a synchronizer that settles a cycle late. Only the handshake reset proofs
@@ -226,8 +224,4 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-- **formal/handshake_mixed_sync, formal/handshake_mixed_async,
-  formal/handshake_mixed_dst_async.** With a synchronizer model that samples
-  a bus changing in several bits as any mix of old and new bits for a cycle,
-  the handshake delivers a wrong word (a_deliver_data) after resets of both
-  sides, at step 45, 45 and 43. See the handshake recovery weakness above.
+None are listed at present.
