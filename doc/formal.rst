@@ -543,16 +543,16 @@ handshake_mixed_sync      bmc   abc bmc3     56    free, sync,  PASS     661 s
                                                    mixed
 handshake_mixed_async     bmc   abc bmc3     56    free, source PASS     579 s
                                                    async, mixed
-handshake_mixed_dst_async bmc   abc bmc3     56    free,        PASS     692 s
+handshake_mixed_dst_async bmc   abc bmc3     56    free,        PASS     489 s
                                                    destination
                                                    async, mixed
 ========================= ===== ============ ===== ============ ======== ======
 
 The depth is in global steps. The times are wall-clock seconds on a machine
 with about twice as many runnable jobs as cores, elaboration included, with
-sby started once per task and up to three proofs running at once. Past depth 56 the
-reset tasks grow quickly. In handshake_mixed_dst_async the last frame alone
-took 257 of its 692 seconds.
+sby started once per task and up to three proofs running at once. Past depth
+56 the tasks grow quickly. In handshake_mixed_dst_async the last two
+frames took 136 of its 489 seconds.
 
 The cover task reaches its covers at these steps:
 
@@ -578,12 +578,17 @@ source reset at step 70 and after such a destination reset at step 75. The
 proofs at depth 56 therefore cover resets during the first recovery and
 around the first words, and not a full recovery after a delivery.
 
-With the number of recovery steps cut from six to four, handshake_mixed_dst_async
-fails on a_deliver_data at step 48 (670 s). In that trace the destination is
-reset once it has recovered and the source is recovering, and the destination
-takes four steps on four consecutive edges on mirrors from before its reset.
-It then captures a request that the source had dropped and delivers a word
-that was never handed over. STEPFIVE
+With the number of recovery steps cut from six to four,
+handshake_mixed_dst_async fails on a_deliver_data at step 48 (670 s). In
+that trace the destination is reset after it has recovered, while the
+source is still recovering. The destination then takes its four steps on
+four consecutive edges, faster than any round trip, so every answer is
+stale. It captures a request that the source had dropped and delivers a
+word that was never handed over. With five steps the same task passes to depth
+56 (833 s), so the proofs show that four steps are too few but not that
+five are. The sixth step comes from the count of stale mirrors in the
+specification, which leaves two answers made after the other side dropped
+its word.
 
 handshake_progress is bounded well short of the bounds it checks. At depth
 32 it covers the first steps of the recovery from the first reset, where
