@@ -125,6 +125,8 @@ module tj_handshake #(
     end
 
     // Mirrored a cycle after the request has dropped, never in the same edge.
+    // A recovering side holds nothing, so it mirrors without waiting for the
+    // other side's flag to arrive, which shortens a recovery of both sides.
     src_mirror_d = src_mirror_q;
     if (!src_req_q && (src_peer_recovering || src_recovering_q)) begin
       src_mirror_d = src_peer_step;
