@@ -77,8 +77,12 @@ keeps:
   finish.
 - finish only while armed (after a load and before the next finish), never
   with load.
-- No load in the three cycles after finish, so a result always belongs to
-  the map it was computed from.
+- No load in the two cycles after finish, so a result always belongs to
+  the map it was computed from. A load in the cycle of result_valid is
+  allowed. This is the specification's rule for the
+  analyzer lane (`Analyzer lane` in the interface specification). The
+  cluster never breaks it, and tj_bira_chk and tj_cluster_chk assert it in
+  every simulation.
 
 Committed spares, bad spares, verify loads, words outside the armed window
 and a new load in mid-stream are all left free. After a verify load the
@@ -198,8 +202,8 @@ Not proved
 - The full-size analyzer (four rows, two columns, 15 strings) and memories
   wider than eight bits. Its unit bench compares it with the model and the
   exhaustive solver.
-- A load in the three cycles after finish, where the specification does not
-  say which map the result belongs to.
+- A load in the two cycles after finish. The specification forbids it and
+  leaves that result undefined.
 
 
 Scheduler power

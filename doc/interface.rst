@@ -1728,6 +1728,12 @@ the lane input in cycle t+1.
 - result_valid is high for one cycle, exactly BIRA_RESULT_LAT = 3 cycles
   after finish. repairable and repair are valid from that cycle and hold
   until the next result. repair is zero when repairable is low.
+- No load comes in the cycle of finish or in the two cycles after it. A
+  load there clears the sub-analyzers while the result is formed, so that
+  result is undefined. A load in the cycle of result_valid is taken
+  normally, and repairable and repair keep that result. The group
+  sequencer never issues a load in that window, and the checkers of the
+  analyzer and of the cluster flag one.
 - suspect_rows, suspect_cols and uncovered clear on a load with load_verify
   and are kept by a plain load.
 

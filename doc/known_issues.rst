@@ -147,8 +147,6 @@ Weaknesses found by reasoning
 - **Stuck bits inside a segment.** The chain proof places stuck wires only
   at the ends of segments. A stuck bit inside a segment follows the same
   argument in the specification but is not proved on its own.
-- **Analyzer load after finish.** What a lane load does between finish and
-  result_valid is not specified. The analyzer proof assumes none comes.
 - **Handshake recovery depth.** After a reset a side takes six recovery
   steps, because at most four mirrors from before the reset can still
   answer one. That count is our reasoning, written in the specification's

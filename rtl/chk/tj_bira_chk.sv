@@ -69,6 +69,20 @@ module tj_bira_chk
   a_no_word_at_finish :
   assert property (@(posedge clk) disable iff (!rst_n) finish |-> !word_valid);
 
+  // A load from finish until result_valid would clear the sub-analyzers under the result.
+  logic [RESULT_LAT-1:1] finish_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finish_age_q <= '0;
+    end else begin
+      finish_age_q <= {finish_age_q[RESULT_LAT-2:1], finish};
+    end
+  end
+
+  a_no_load_before_result :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !finish && finish_age_q == '0);
+
   // RESULT TIMING
   a_result_after_finish :
   assert property (@(posedge clk) disable iff (!rst_n) finish |-> ##RESULT_LAT result_valid);

@@ -28,6 +28,7 @@ module tj_cluster_chk
   // verilator lint_on UNUSEDSIGNAL
 
   localparam int HISTORY = RESP_FIXED + MAX_LATENCY + 1;
+  localparam int BIRA_RESULT_LAT = 3;  // finish to result_valid in tj_bira
 
   logic past_valid_q;
 
@@ -66,6 +67,20 @@ module tj_cluster_chk
     // every failing word of a section reaches the analyzer before its finish
     assert property (@(posedge clk) disable iff (!rst_n)
         (finished_q || bira_finish[k]) |-> !(lane_resp_q[k].fail && route_lanes[k]));
+
+    // no load from a finish until its result_valid
+    logic [BIRA_RESULT_LAT-1:1] finish_age_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        finish_age_q <= '0;
+      end else begin
+        finish_age_q <= {finish_age_q[BIRA_RESULT_LAT-2:1], bira_finish[k]};
+      end
+    end
+
+    a_no_load_before_result :
+    assert property (@(posedge clk) disable iff (!rst_n) bira_load[k] |-> !bira_finish[k] && finish_age_q == '0);
   end
 
   // COMMAND BUS

@@ -624,7 +624,7 @@ module fv_bira
   assign live = started && rst_n;
   always_comb if (load) assume (legal_entry && legal_state);
   always_comb if (word_valid) assume (legal_word);
-  always_comb if (load) assume (!word_valid && finish_late == '0);
+  always_comb if (load) assume (!word_valid && finish_late[RESULT_LAT-1:1] == '0);
   always_comb if (finish) assume (!word_valid && armed && !load);
 
   logic word_before;
@@ -717,7 +717,7 @@ module fv_bira
   m_finish_alone :
   assume property (@(posedge clk) disable iff (!rst_n) finish |-> armed && !load && !word_valid);
   m_no_load_before_result :
-  assume property (@(posedge clk) disable iff (!rst_n) finish |=> !load [* RESULT_LAT]);
+  assume property (@(posedge clk) disable iff (!rst_n) finish |=> !load [* RESULT_LAT - 1]);
 
   // PROPERTIES
   a_result_timing :
