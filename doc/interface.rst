@@ -404,6 +404,9 @@ at the cluster's port, so link stages do not enter these figures.
    * - Reset released (rst_n high from cycle a)
      - UP_HELLO on up_valid_o[0] in cycle a+1, then every 16 cycles until a
        DN_SYNC is taken
+   * - First beat of DN_SYNC
+     - UP_READY with its epoch on up_valid_o[0] by cycle a+20 (LINK_ANSWER),
+       unless the cluster is reset first. A later DN_SYNC restarts the count.
 
 The answer to an OPEN leaves after the shadow clear has taken effect in
 every collar, and for OPEN_ALL or OPEN_NEW after the length check and the
@@ -576,8 +579,11 @@ after every reset of either side.
 
 Hub side, per cluster:
 
-1. After its reset the port drops every upstream beat for LINK_DRAIN (32)
-   cycles and sends nothing but chain-idle.
+1. After its reset the port drops upstream traffic for LINK_DRAIN (32)
+   cycles and sends nothing but chain-idle. If the reset ends in cycle r
+   (rst_n high from r), every upstream message whose last beat is on
+   link_up_valid before cycle r+31 (r + LINK_DRAIN - 1) is dropped, and the
+   first DN_SYNC is on link_dn_valid in cycle r+33.
 2. It then sends DN_SYNC with an epoch, starting at 0, and waits up to
    LINK_RETRY (64) cycles for UP_READY with that epoch. Every other upstream
    message is dropped meanwhile. Without an answer it adds one to the epoch
@@ -599,9 +605,28 @@ Cluster side:
 2. On DN_SYNC, in any state, it drops a message it was assembling, aborts a
    running group as DN_ABORT does, and closes an open chain without update.
    Once the group sequencer and the chain are idle it answers UP_READY with
-   the epoch of that DN_SYNC.
+   the epoch of that DN_SYNC, within LINK_ANSWER cycles (`Cluster timing`_).
+   Until that UP_READY has left it again takes no message but DN_SYNC and
+   executes no shift.
 3. From then on it takes messages as the tables above describe. Its result
    latches, program copy and repair_done_o are kept through a DN_SYNC.
+
+The hub sends a cluster nothing but DN_SYNC, neither a message nor a chain
+shift, until it has taken the UP_READY with the epoch of its latest DN_SYNC.
+The first other message or shift is on link_dn_valid four cycles after that
+UP_READY is on link_up_valid at the earliest. After an UP_HELLO on a ready
+link the same holds from the fourth cycle after the UP_HELLO is on
+link_up_valid until the next matching UP_READY. A message or shift that
+leaves before then was chosen before the port acted on the UP_HELLO, and the
+reset cluster drops it.
+
+A DN_SYNC sent before a hub reset can still be answered after it. Its
+UP_READY carries an epoch that the new hub will use again, so the hub tells
+it apart by time alone. The DN_SYNC is on link_dn_valid in the first cycle
+of the reset at the latest, so its answer is on link_up_valid by cycle
+r-1 + Sd + LINK_ANSWER + Su, with Sd and Su the stage counts of the two
+directions. Step 1 drops it as long as Sd + Su + LINK_ANSWER <= LINK_DRAIN - 1,
+which holds with three cycles to spare at four stages each way.
 
 While a cluster's link is not ready, the hub refuses every request for it
 without waiting: a CHAIN_CTRL or CHAIN_DATA write and a RESULT read get
@@ -727,8 +752,9 @@ We had to decide how time enters an untimed model:
   has four values and a retry never reuses one still in flight, as the real
   256 values never do.
 - LINK_DRAIN outlasts the skew of a chip reset and every answer to a request
-  sent before the hub reset. This is an assumption on the cluster's answer
-  time, see the first counterexample below.
+  sent before the hub reset. For UP_READY this follows from the bound on the
+  cluster's answer time (`Link start and resets`_), and the first
+  counterexample below shows what happens without it.
 
 Each rule the model rests on can be switched off in the model, which then
 finds the counterexample below. Each counterexample is a directed test.

@@ -166,11 +166,13 @@ Weaknesses found by reasoning
   second beat of another, and the receiver acts on it until its own reset.
   The specification says a pipe is never reset alone, which the integrator
   must keep.
-- **Cluster answer time to DN_SYNC.** The hub's LINK_DRAIN (32 cycles)
-  assumes the cluster answers a DN_SYNC sent before a hub reset within
-  about LINK_DRAIN - Sd - Su - 2 cycles. Otherwise the hub takes a stale
-  UP_READY and later flags the real one as a fault. No bound on the
-  cluster's answer time is specified. link_double_hub_reset passes.
+- **Cluster answer time to DN_SYNC.** LINK_ANSWER (20 cycles) is the
+  cluster's worst case found by reasoning over the group abort path: a
+  compared read at read latency 3 in the abort cycle and four lanes to
+  clear. No test drives that case. link_double_hub_reset at four stages
+  answered within 17 cycles over seeds 1 to 8. The hub's drop window leaves
+  three cycles to spare at four stages each way, so a longer abort path in
+  the cluster breaks the rule, which tj_cluster_chk then flags.
 - **Out-of-order records.** The loader drops a record that arrives after
   its slot has been shifted, as its specification says. The model's merge
   keeps it. Only a hand-made fuse image can hold such a record, because the

@@ -283,6 +283,7 @@ package tj_pkg;
   localparam int LINK_DRAIN = 32;  // after reset, upstream beats dropped before the first SYNC
   localparam int LINK_RETRY = 64;  // SYNC repeated with a new epoch when no READY came back
   localparam int LINK_HELLO = 16;  // period of HELLO from a cluster waiting for SYNC
+  localparam int LINK_ANSWER = 20;  // most cycles from a DN_SYNC at a cluster's port to its UP_READY
 
   typedef struct packed {
     logic                   first;

@@ -6,29 +6,40 @@ module tj_cluster_chk
 #(
     parameter int N_MEMS = 4
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input cmd_t                                    cmd_q,
-    input logic        [N_MEMS-1:0][   RESP_W-1:0] resp_i,
-    input resp_t       [ LANES-1:0]                lane_resp_q,
-    input logic        [ LANES-1:0][MEM_IDX_W-1:0] seq_lane_mem,
-    input logic                                    chain_mg_valid,
-    input mg_op_e                                  seq_mg_op,
-    input logic                                    launch_valid,
-    input type_entry_t                             launch_entry,
-    input logic                                    seq_idle,
-    input logic                                    seq_record,
-    input logic                                    seq_done,
-    input logic        [ LANES-1:0]                group_lanes,
-    input mem_result_t [ LANES-1:0]                group_result,
-    input logic        [ LANES-1:0]                route_lanes,
-    input logic        [ LANES-1:0]                bira_load,
-    input logic        [ LANES-1:0]                bira_finish
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input cmd_t                                       cmd_q,
+    input logic        [   N_MEMS-1:0][   RESP_W-1:0] resp_i,
+    input resp_t       [    LANES-1:0]                lane_resp_q,
+    input logic        [    LANES-1:0][MEM_IDX_W-1:0] seq_lane_mem,
+    input logic                                       chain_mg_valid,
+    input mg_op_e                                     seq_mg_op,
+    input logic                                       launch_valid,
+    input type_entry_t                                launch_entry,
+    input logic                                       seq_idle,
+    input logic                                       seq_record,
+    input logic                                       seq_done,
+    input logic        [    LANES-1:0]                group_lanes,
+    input mem_result_t [    LANES-1:0]                group_result,
+    input logic        [    LANES-1:0]                route_lanes,
+    input logic        [    LANES-1:0]                bira_load,
+    input logic        [    LANES-1:0]                bira_finish,
+    // link pins and what the link port takes
+    input logic        [          1:0]                dn_valid_i,
+    input logic        [     LINK_W:0]                dn_data_i,
+    input logic        [          1:0]                up_valid_o,
+    input logic        [     LINK_W:0]                up_data_o,
+    input logic                                       rx_msg_valid,
+    input logic        [LINK_OP_W-1:0]                rx_msg_op,
+    input logic                                       link_take,
+    input logic                                       chain_shift
 );
   // verilator lint_on UNUSEDSIGNAL
 
   localparam int HISTORY = RESP_FIXED + MAX_LATENCY + 1;
   localparam int BIRA_RESULT_LAT = 3;  // finish to result_valid in tj_bira
+  localparam int AGE_W = $clog2(LINK_ANSWER + 1);
+  localparam logic [AGE_W-1:0] ANSWER_DUE = AGE_W'(LINK_ANSWER - 1);  // age k - 1 in the k-th cycle
 
   logic past_valid_q;
 
@@ -156,6 +167,55 @@ module tj_cluster_chk
         group_result[k].new_rows == '0 && group_result[k].new_cols == '0);
   end
 
+  // LINK START
+  link_beat_t dn_beat;
+  link_beat_t up_beat;
+  logic dn_sync_beat;
+  logic up_ready_beat;
+  logic answer_owed_q;
+  logic [AGE_W-1:0] answer_age_q;
+  logic ready_left_q;
+  logic ready_left;
+
+  assign dn_beat = link_beat_t'(dn_data_i[LINK_W-1:0]);
+  assign up_beat = link_beat_t'(up_data_o[LINK_W-1:0]);
+  assign dn_sync_beat = dn_valid_i[0] && dn_beat.first && dn_beat.data[LINK_DATA_W-1-:LINK_OP_W] == DN_SYNC;
+  assign up_ready_beat = up_valid_o[0] && up_beat.first && up_beat.data[LINK_DATA_W-1-:LINK_OP_W] == UP_READY;
+  assign ready_left = ready_left_q || up_ready_beat;
+
+  // A later DN_SYNC restarts the count, because the answer then carries its epoch.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_owed_q <= 1'b0;
+      answer_age_q  <= '0;
+    end else if (dn_sync_beat) begin
+      answer_owed_q <= 1'b1;
+      answer_age_q  <= '0;
+    end else if (up_ready_beat) begin
+      answer_owed_q <= 1'b0;
+    end else if (answer_owed_q) begin
+      answer_age_q <= answer_age_q + 1'b1;
+    end
+  end
+
+  // UP_READY left since the latest DN_SYNC was decoded
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_left_q <= 1'b0;
+    end else if (rx_msg_valid && rx_msg_op == LINK_OP_W'(DN_SYNC)) begin
+      ready_left_q <= 1'b0;
+    end else if (up_ready_beat) begin
+      ready_left_q <= 1'b1;
+    end
+  end
+
+  a_sync_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_owed_q && answer_age_q == ANSWER_DUE |-> up_ready_beat);
+  a_nothing_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) link_take && rx_msg_op != LINK_OP_W'(DN_SYNC) |-> ready_left);
+  a_no_shift_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_shift |-> ready_left);
+
 endmodule
 
 bind tj_cluster tj_cluster_chk #(
@@ -178,5 +238,13 @@ bind tj_cluster tj_cluster_chk #(
     .group_result  (group_result),
     .route_lanes   (route_lanes),
     .bira_load     (bira_load),
-    .bira_finish   (bira_finish)
+    .bira_finish   (bira_finish),
+    .dn_valid_i    (dn_valid_i),
+    .dn_data_i     (dn_data_i),
+    .up_valid_o    (up_valid_o),
+    .up_data_o     (up_data_o),
+    .rx_msg_valid  (msg_valid),
+    .rx_msg_op     (msg_op),
+    .link_take     (u_link.take),
+    .chain_shift   (u_rchain.shift_i)
 );

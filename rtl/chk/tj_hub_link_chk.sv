@@ -22,7 +22,11 @@ module tj_hub_link_chk
     input logic                          clean,
     input logic                          mark_push,
     input logic                          mark_pick,
-    input logic       [             1:0] mark_count
+    input logic       [             1:0] mark_count,
+    // upstream messages as the port decodes them
+    input logic                          msg_valid,
+    input up_op_e                        msg_op,
+    input logic       [     EPOCH_W-1:0] msg_epoch
 );
 
   down_op_e beat_op;
@@ -59,6 +63,37 @@ module tj_hub_link_chk
   a_shift_on_ready_link :
   assert property (@(posedge clk) disable iff (!rst_n) dn_valid[LINK_VALID_SHIFT] |-> $past(ready));
 
+  // NOTHING BUT DN_SYNC BEFORE ITS UP_READY
+  // The epoch is followed from the pins. A message or shift on the pins in
+  // cycle t was chosen in t-1, so it is judged by what had arrived before that.
+  logic               sync_out_q;
+  logic [EPOCH_W-1:0] sync_epoch_q;
+  logic               answered_q;
+  logic               sync_beat;
+
+  assign sync_beat = beat_first && beat_op == DN_SYNC;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_out_q   <= 1'b0;
+      sync_epoch_q <= '0;
+      answered_q   <= 1'b0;
+    end else if (sync_beat) begin
+      sync_out_q   <= 1'b1;
+      sync_epoch_q <= dn_beat.data[EPOCH_W-1:0];
+      answered_q   <= 1'b0;
+    end else if (msg_valid && msg_op == UP_HELLO) begin
+      answered_q <= 1'b0;
+    end else if (msg_valid && msg_op == UP_READY && sync_out_q && msg_epoch == sync_epoch_q) begin
+      answered_q <= 1'b1;
+    end
+  end
+
+  a_nothing_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_first && beat_op != DN_SYNC |-> $past(answered_q));
+  a_no_shift_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dn_valid[LINK_VALID_SHIFT] |-> $past(answered_q));
+
   // MARK QUEUE
   a_mark_room :
   assert property (@(posedge clk) disable iff (!rst_n) mark_push |-> mark_count < 2'd2 || mark_pick);
@@ -85,5 +120,8 @@ bind tj_hub_link tj_hub_link_chk u_hub_link_chk (
     .clean        (clean),
     .mark_push    (mark_push),
     .mark_pick    (mark_pick),
-    .mark_count   (mark_count_q)
+    .mark_count   (mark_count_q),
+    .msg_valid    (msg_valid),
+    .msg_op       (msg_op),
+    .msg_epoch    (ready_msg.epoch)
 );
