@@ -234,8 +234,6 @@ Assumptions
   cut free (yosys ``cutpoint``). The budget is therefore proved for every
   group size and cluster order the policy can choose, including the ties the
   specification leaves open.
-- No START is given while the time estimate of a run aborted during its
-  preparation is still running (see the note below).
 
 Properties
 ~~~~~~~~~~
@@ -262,6 +260,10 @@ a_launch_once               no memory is launched twice in a run
 a_idle_empty                outside a run no group is held or launched
 a_done_answered             a run ends only after every launched group has
                             completed
+a_done_once                 done rises only in the cycle busy falls
+a_estimate_own              the time estimate gives no done pulse in the
+                            cycle after a start, so a START drops the pulse
+                            of an estimate an aborted run left running
 =========================== ================================================
 
 A lowered budget or a rewritten weight during a run is refused by the lock,
@@ -293,10 +295,11 @@ Not proved
 - Power at the memories behind the real link port and its stages.
 - The launch policy's choices and the time estimates.
 
-The time estimate of a run keeps running when the run is aborted during its
-preparation. A START that comes in the cycle that estimate finishes takes its
-done pulse as its own, and the new run starts with the previous estimate
-while the new one is computed. Only the launch policy reads the estimate.
+The specification's rules that a run waits for the estimate of its own
+START and that a START after an abort begins from idle scheduler state are
+not proved. tj_sched_chk asserts both in every top-level test
+(a_estimate_own, a_start_idle, a_start_loaded, a_scan_fresh, a_form_fresh
+and a_form_answer).
 
 
 Repair chain length

@@ -1842,7 +1842,10 @@ Remaining work is the weight times time of every pending memory, plus an
 estimate of what the running groups still draw. Group times are estimated per
 type at START from the program. The estimate counts operations times words
 for each selected section, the spare-row pass over the spare rows, the pause
-counts and 32 cycles of overhead. Every share comparison is a product of
+counts and 32 cycles of overhead. A run forms no group before the estimate
+started by its own START has finished. START restarts an estimate that an
+aborted run left running, and the result of that earlier estimate is never
+used. Every share comparison is a product of
 16-bit mantissas, so a comparison within about 2^-14 of equality can go either
 way.
 
@@ -2320,9 +2323,14 @@ once. Enabled memories that were never launched are marked ABORTED.
 Memories that finished before the abort keep their verdicts.
 
 Every run ends exactly once, with one rise of STATUS.done and one setting of
-IRQ_STATUS[0], also when the abort meets the natural end of the run. A START
-after an abort works from the time estimates of its own program, whatever
-step the aborted run had reached.
+IRQ_STATUS[0], also when the abort meets the natural end of the run.
+
+The scheduler keeps nothing of an aborted run, whatever step it had reached.
+A START after an abort begins from the same scheduler state as a START with
+the system idle. With the same registers and ENABLE, and clusters that
+answer in the same cycles, the run launches the same groups in the same
+order and in the same cycles after START, and its CYCLES equals that of the
+same run started from idle.
 
 The abort travels to each cluster as DN_ABORT. If the ABORT write completes
 (PREADY high) in cycle t, DN_ABORT is on link_dn_valid of every cluster with

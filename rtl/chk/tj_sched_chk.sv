@@ -4,7 +4,9 @@ module tj_sched_chk
 #(
     parameter int N_CLUSTERS = 2,
     parameter int N_MEMS = 4,
-    parameter int GROUP_W = WEIGHT_W + 2
+    parameter int GROUP_W = WEIGHT_W + 2,
+    parameter int FORM_CMPS = 7,
+    parameter int FORM_LAT = 3
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -32,7 +34,26 @@ module tj_sched_chk
     input logic                                        boot_busy,
     input logic                                        fuse_busy,
     input logic        [     LANES-1:0][MEM_IDX_W-1:0] lane_mem,
-    input logic        [  WEIGHT_W-1:0]                entry_weight
+    input logic        [  WEIGHT_W-1:0]                entry_weight,
+    // run start
+    input logic                                        start_taken,    // START in the idle state
+    input logic                                        prep_time,      // waiting for the time estimate
+    input logic                                        prep_sum,       // first step that reads the estimate
+    input logic                                        scan_start,
+    input logic                                        form_issue,
+    input logic                                        time_done,
+    input logic                                        time_fresh,     // estimate restarted, nothing summed yet
+    input logic                                        time_quiet,     // no done pulse or element in its stage
+    input logic                                        abort_flag,
+    input logic                                        release_quiet,  // release sums and stages empty
+    input logic                                        take_quiet,     // no deferred launch or skip
+    input logic                                        prep_quiet,     // no prep addend in flight
+    input logic                                        sums_clear,     // work and time sums at zero
+    input logic                                        counts_clear,   // quarter counts, prep index and CYCLES at zero
+    input logic        [           2:0]                scan_control,   // issuing, draining, done
+    input logic        [           3:0]                scan_stages,
+    input logic        [           2:0]                crit_stages,
+    input logic        [ FORM_CMPS-1:0]                form_valid
 );
 
   logic [POWER_W+5:0] held_power;
@@ -192,12 +213,64 @@ module tj_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n) launch[c] |-> (members & ~(enabled_q[c] & ~launched_q[c])) == '0);
   end
 
+  // TIME ESTIMATE OF THE RUN
+  // An estimate left running by an aborted run is restarted by START, and
+  // its done pulse must never let the new run go on.
+  logic own_estimate_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_estimate_q <= 1'b0;
+    end else if (start_taken) begin
+      own_estimate_q <= 1'b0;
+    end else if (time_done && busy) begin
+      own_estimate_q <= 1'b1;
+    end
+  end
+
+  a_estimate_own :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_sum |-> own_estimate_q);
+
+  // RUN START FROM IDLE STATE
+  // State that START does not load is idle when START is taken. Running
+  // groups and active power are covered by a_idle_empty and a_power_ports.
+  // The scan and form pipelines may still drain an aborted run's work then,
+  // so they are checked where the run first uses them. Forming registers not
+  // named here are written before they are read in every group.
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start_taken |->
+      release_quiet && release_power == '0 && take_quiet && prep_quiet);
+  a_start_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) start_taken |=>
+      prep_time && busy && !abort_flag && time_fresh && time_quiet && sums_clear && counts_clear &&
+      pending == enabled_q);
+
+  // The form comparators answer FORM_LAT cycles after their issue.
+  logic [FORM_LAT-1:0] form_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      form_age_q <= '0;
+    end else begin
+      form_age_q <= {form_age_q[FORM_LAT-2:0], form_issue};
+    end
+  end
+
+  a_scan_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_start |-> scan_control == '0 && scan_stages == '0 && crit_stages == '0);
+  a_form_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) form_issue |-> form_age_q == '0 && form_valid == '0);
+  a_form_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) form_valid != '0 |-> form_age_q[FORM_LAT-1]);
+
 endmodule
 
 bind tj_sched tj_sched_chk #(
     .N_CLUSTERS(N_CLUSTERS),
     .N_MEMS    (N_MEMS),
-    .GROUP_W   (GROUP_W)
+    .GROUP_W   (GROUP_W),
+    .FORM_CMPS (FORM_CMPS)
 ) u_sched_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -224,5 +297,23 @@ bind tj_sched tj_sched_chk #(
     .boot_busy    (boot_busy_i),
     .fuse_busy    (fuse_busy_i),
     .lane_mem     (lane_mem_q),
-    .entry_weight (group_entry.weight)
+    .entry_weight (group_entry.weight),
+    .start_taken  (ctl.start && state_q == ST_IDLE),
+    .prep_time    (state_q == ST_PREP_TIME),
+    .prep_sum     (state_q == ST_PREP_SUM),
+    .scan_start   (state_q == ST_SCAN),
+    .form_issue   (state_q == ST_FORM_ISSUE),
+    .time_done    (time_done),
+    .time_fresh   (u_time.state_q == 2'd1 && u_time.index_q == '0 && u_time.ops_q == '0 && u_time.pause_q == '0),
+    .time_quiet   (!u_time.done_q && !u_time.elem_valid_q),
+    .abort_flag   (abort_q),
+    .release_quiet(release_stage_q == '0 && release_part_q == '0),
+    .take_quiet   (!take_q && !take_launch_q),
+    .prep_quiet   (!prep_add_q && !total_add_q),
+    .sums_clear   (work_q == '0 && full_time_q == '0 && work_total_q == '0 && work_running_q == '0),
+    .counts_clear (quarter_q == '0 && index_q == '0 && cycles_q == '0),
+    .scan_control ({u_scan.issue_q, u_scan.draining_q, u_scan.done_q}),
+    .scan_stages  ({u_scan.s1_valid_q, u_scan.s2_valid_q, u_scan.s3_valid_q, u_scan.s4_valid_q}),
+    .crit_stages  ({u_scan.u_crit_cmp.valid1_q, u_scan.u_crit_cmp.valid2_q, u_scan.u_crit_cmp.valid_o}),
+    .form_valid   (form_valid)
 );
