@@ -167,10 +167,11 @@ real-power check at the collars runs in every test.
      - small_full
      - IDCODE, BYPASS, REGACC, the SIB network, TRST with tck stopped, a clk reset with a REGACC
        write in flight, and one session driven from OpenOCD over remote_bitbang.
-   * - diag_order, diag_column, diag_overflow, diag_unrepairable, diag_clear
+   * - diag_order, diag_column, diag_overflow, diag_unrepairable, diag_clear, diag_live
      - small_full
      - The log against the injected fails in order, a fail on every cycle, exact overflow, an
-       unrepairable memory's full log, and the clear.
+       unrepairable memory's full log, the clear, and the newest entry read over APB while words
+       are stored, with a clear in mid-run.
 
 The full-size boot test (``fullsize_full.boot.list``) is outside CI, see the known-issues list.
 Its configuration has a pre-build step (``dv/tb/configs/fullsize_full.pre``) that verilates
