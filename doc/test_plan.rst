@@ -167,6 +167,12 @@ real-power check at the collars runs in every test.
      - small_full
      - IDCODE, BYPASS, REGACC, the SIB network, TRST with tck stopped, a clk reset with a REGACC
        write in flight, and one session driven from OpenOCD over remote_bitbang.
+   * - tap_network_poll
+     - small_full
+     - NETWORK polls that go from Update-DR straight to Select-DR, each writing the same masks,
+       with every SIB open and with one. The polls must reach STALE = 0, and the fresh capture and
+       ENABLE over APB must then show the masks written. In one round the masks change after two
+       polls, and the fresh capture must show the new ones.
    * - diag_order, diag_column, diag_overflow, diag_unrepairable, diag_clear, diag_live
      - small_full
      - The log against the injected fails in order, a fail on every cycle, exact overflow, an

@@ -158,8 +158,10 @@ class tb_jtag;
   endtask
 
   // SCANS
-  // Both start and end in Run-Test/Idle. Bit 0 goes in first and comes out first.
-  task shift(int length, tb_jtag_bits_t data_in, output tb_jtag_bits_t data_out);
+  // Both start and end in Run-Test/Idle. Bit 0 goes in first and comes out first. With
+  // in_update set a scan ends in Update-DR, and the next one goes on from there to Select-DR
+  // without a cycle in Run-Test/Idle.
+  task shift(int length, tb_jtag_bits_t data_in, output tb_jtag_bits_t data_out, input bit in_update = 0);
     data_out = '0;
     for (int k = 0; k < length; k++) begin
       bit tdo;
@@ -167,12 +169,16 @@ class tb_jtag;
       data_out[k] = tdo;
     end
     step(1);  // Update
-    step(0);
+    if (!in_update) step(0);
   endtask
+
+  function bit scan_start_ok();
+    return state inside {TAP_IDLE, TAP_UPDATE_DR, TAP_UPDATE_IR};
+  endfunction
 
   task scan_ir(bit [3:0] value, output bit [3:0] captured);
     tb_jtag_bits_t out;
-    if (state != TAP_IDLE) problem($sformatf("IR scan from %s", state.name()));
+    if (!scan_start_ok()) problem($sformatf("IR scan from %s", state.name()));
     step(1);
     step(1);
     step(0);
@@ -184,17 +190,17 @@ class tb_jtag;
 
   task select(bit [3:0] value);
     bit [3:0] captured;
-    if (ir == value && state == TAP_IDLE) return;
+    if (ir == value && scan_start_ok()) return;
     scan_ir(value, captured);
     if (captured != 4'b0001) problem($sformatf("IR captured %b", captured));
   endtask
 
-  task scan_dr(int length, tb_jtag_bits_t data_in, output tb_jtag_bits_t data_out);
-    if (state != TAP_IDLE) problem($sformatf("DR scan from %s", state.name()));
+  task scan_dr(int length, tb_jtag_bits_t data_in, output tb_jtag_bits_t data_out, input bit in_update = 0);
+    if (!scan_start_ok()) problem($sformatf("DR scan from %s", state.name()));
     step(1);
     step(0);
     step(0);
-    shift(length, data_in, data_out);
+    shift(length, data_in, data_out, in_update);
   endtask
 
   // Length of the selected data register: zeros flush it, then a single one is timed through.
@@ -296,7 +302,7 @@ class tb_jtag;
   // Builds the register from the SIBs open now, shifts masks into the open segments, and sets
   // the SIBs to open_next at Update-DR.
   task net_scan(bit [MAX_CLUSTERS-1:0] open_next, bit [31:0] masks[MAX_CLUSTERS], output tb_segment_t seen[int],
-                output bit [MAX_CLUSTERS-1:0] sib_seen);
+                output bit [MAX_CLUSTERS-1:0] sib_seen, input bit in_update = 0);
     tb_jtag_bits_t word = '0;
     tb_jtag_bits_t out;
     int at = 0;
@@ -312,7 +318,7 @@ class tb_jtag;
         at += SEGMENT_LEN;
       end
     end
-    scan_dr(at, word, out);
+    scan_dr(at, word, out, in_update);
     seen.delete();
     sib_seen = '0;
     at = 0;
@@ -332,8 +338,7 @@ class tb_jtag;
     sib_open = open_next;
   endtask
 
-  // Every scan with a SIB open writes that cluster's ENABLE again, and the copy after a write
-  // takes a few TCK cycles, so polls wait in Run-Test/Idle or they would always see STALE.
+  // A copy takes a few TCK cycles, so these polls wait in Run-Test/Idle between scans.
   int net_gap = 24;  // TCK cycles between polling scans
 
   // Writes the masks into the open segments, then polls with the same masks until no segment

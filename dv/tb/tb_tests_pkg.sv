@@ -238,6 +238,10 @@ package tb_tests_pkg;
           test_tap_network_run t = new();
           test = t;
         end
+        "tap_network_poll": begin
+          test_tap_network_poll t = new();
+          test = t;
+        end
         "tap_chain_open": begin
           test_tap_chain_open t = new();
           test = t;

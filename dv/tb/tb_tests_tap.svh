@@ -470,6 +470,76 @@ class test_tap_network_run extends tb_tap_test;
   endtask
 endclass
 
+// NETWORK POLLING WITHOUT IDLE CYCLES
+// Masks written through the segments, then polled with scans that go from Update-DR straight to
+// Select-DR, each writing the same masks again, until no open segment captures STALE. The fresh
+// copy must show the masks, and so must ENABLE over APB. Rounds use every SIB, one SIB, and a
+// mask change in the middle of a poll.
+class test_tap_network_poll extends tb_tap_test;
+  int max_scans = 40;
+
+  virtual task body();
+    bit [31:0] masks[MAX_CLUSTERS];
+    bit [MAX_CLUSTERS-1:0] all_open = MAX_CLUSTERS'((64'd1 << N_CLUSTERS) - 1);
+    tb_segment_t seen[int];
+    bit [MAX_CLUSTERS-1:0] sibs;
+
+    process::self().srandom(env.seed);
+    void'($value$plusargs("net_scans=%d", max_scans));
+    open_tap();
+    foreach (masks[c]) masks[c] = present_mask();
+    jtag.net_scan(all_open, masks, seen, sibs);
+
+    for (int round = 0; round < 6; round++) begin
+      bit [MAX_CLUSTERS-1:0] open_next = round % 3 == 1 ? MAX_CLUSTERS'(1) << $urandom_range(N_CLUSTERS - 1) : all_open;
+      foreach (masks[c]) masks[c] = $urandom;
+      if (jtag.sib_open != open_next) jtag.net_scan(open_next, masks, seen, sibs, 1);
+      poll(masks, round % 3 == 2, $sformatf("round %0d", round));
+    end
+
+    jtag.net_scan('0, masks, seen, sibs);
+    close_tap();
+  endtask
+
+  // A capture comes before its own scan's write, so a fresh one must show the masks of the scan
+  // before. The poll ends at a fresh capture once that scan wrote the masks in force.
+  task poll(bit [31:0] masks[MAX_CLUSTERS], bit change, string what);
+    tb_segment_t seen[int];
+    bit [MAX_CLUSTERS-1:0] sibs;
+    bit [31:0] earlier[MAX_CLUSTERS];
+    bit done = 0;
+    int scans = 0;
+
+    jtag.net_scan(jtag.sib_open, masks, seen, sibs, 1);
+    earlier = masks;
+    while (!done && scans < max_scans) begin
+      bit stale = 0;
+      if (change && scans == 2) foreach (masks[c]) masks[c] = ~masks[c];
+      jtag.net_scan(jtag.sib_open, masks, seen, sibs, 1);
+      scans++;
+      foreach (seen[c]) stale |= seen[c].stale;
+      foreach (seen[c])
+        if (!seen[c].stale)
+          env.check(seen[c].enable == (earlier[c] & present_mask()), $sformatf(
+                    "%s, poll %0d: segment %0d captured ENABLE 0x%08h with STALE clear, written before 0x%08h", what,
+                    scans, c, seen[c].enable, earlier[c] & present_mask()));
+      done = !stale;
+      foreach (masks[c]) if (earlier[c] != masks[c]) done = 0;
+      earlier = masks;
+    end
+    jtag.step(0);
+
+    $display("[%0d] %s: %0d SIBs open, %0d back-to-back polls", cycle, what, $countones(jtag.sib_open), scans);
+    env.check(done, $sformatf("%s: segments still stale after %0d back-to-back polls", what, scans));
+    if (!done) return;
+    foreach (seen[c]) begin
+      env.check(seen[c].status[0] && seen[c].status[15:14] == 0,
+                $sformatf("%s: segment %0d status 0x%04h", what, c, seen[c].status));
+      apb_expect(REG_ENABLE + 16'(4 * c), masks[c] & present_mask(), $sformatf("%s: ENABLE[%0d]", what, c));
+    end
+  endtask
+endclass
+
 // CHAIN_CTRL OVER REGACC
 // The open flag of CHAIN_CTRL read over REGACC while a chain is open, with the commands
 // given from either side.
