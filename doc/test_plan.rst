@@ -173,6 +173,16 @@ real-power check at the collars runs in every test.
        with every SIB open and with one. The polls must reach STALE = 0, and the fresh capture and
        ENABLE over APB must then show the masks written. In one round the masks change after two
        polls, and the fresh capture must show the new ones.
+   * - tap_race_write, tap_race_read, tap_race_network
+     - small_full
+     - TRST, a clk reset or both cut into a REGACC access or a NETWORK write at offsets from the
+       launching tck edge to well past the answer, at several tck to clk ratios. Every capture
+       must be a row of the REGACC table that the cut allows, and the registers must hold an
+       allowed value over APB. A clk reset that begins before the third rising tck edge after
+       Update-DR, or while tck is stopped, comes before the answer can reach the tck side, so the
+       access must read as cut off. A later one may leave either row, because the clk edge that
+       samples the acknowledge is not seen at the ports. tap_clk_reset holds its cut-off accesses
+       to the same rule.
    * - diag_order, diag_column, diag_overflow, diag_unrepairable, diag_clear, diag_live
      - small_full
      - The log against the injected fails in order, a fail on every cycle, exact overflow, an

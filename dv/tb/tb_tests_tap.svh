@@ -326,10 +326,13 @@ class test_tap_clk_reset extends tb_tap_test;
     tap_expect(REG_ENABLE + 16'(4 * cluster), present_mask(), what);
   endtask
 
-  function void check_report(tb_regacc_report_t report, string what);
+  // A reset that begins before the third rising TCK edge after Update-DR, or while TCK is
+  // stopped, comes before the answer can reach the tck side, so the access must read as cut off.
+  function void check_report(tb_regacc_report_t report, string what, bit must_lose);
     env.check(report.done && !report.busy, $sformatf("%s: access not reported done", what));
     env.check(report.lost == report.error && (!report.lost || report.data == 0),
               $sformatf("%s: error %0d lost %0d data 0x%08h", what, report.error, report.lost, report.data));
+    if (must_lose) env.check(report.lost, $sformatf("%s: access reported finished, not cut off", what));
   endfunction
 
   task short_reset(int delay, int length);
@@ -338,10 +341,11 @@ class test_tap_clk_reset extends tb_tap_test;
     tb_regacc_report_t report;
     string what = $sformatf("clk reset of %0d cycles %0d cycles after a REGACC write", length, delay);
 
+    // Update-DR's rising edge came half a TCK period before regacc_start returned.
     jtag.regacc_start(1, addr, other_mask());
     env.pulse_reset(BLOCK_HUB, 0, delay, length);
     jtag.regacc_wait(addr, report);
-    check_report(report, what);
+    check_report(report, what, delay < 5 * jtag.half);
     settle_and_check(cluster, what);
   endtask
 
@@ -358,7 +362,7 @@ class test_tap_clk_reset extends tb_tap_test;
     env.wait_ready();
     apb_expect(addr, present_mask(), {what, ", TCK still stopped"});
     jtag.regacc_wait(addr, report);
-    check_report(report, what);
+    check_report(report, what, 1);
     settle_and_check(cluster, what);
   endtask
 

@@ -253,6 +253,14 @@ class tb_tap_race_test extends tb_tap_test;
     while (!clk_low || cut.pulses > 1 && clk_busy) jtag.wait_clk(1);
   endtask
 
+  // The answer of an access reaches the tck side on the third rising TCK edge after the clk
+  // edge that samples its acknowledge at the earliest, and that edge comes after the launching
+  // TCK edge. A clk reset whose first edge comes before the third rising TCK edge after the
+  // launching one, or while TCK is stopped, therefore always cuts the access off.
+  static function bit cut_before_answer(tb_cut_t cut);
+    return cut.kind == CUT_CLK && !cut.after_done && (!cut.tck_runs || cut.clk_offset[0] < 6 * cut.half);
+  endfunction
+
   task wait_clk_reset_over();
     while (clk_busy) jtag.wait_clk(1);
   endtask
@@ -483,9 +491,10 @@ class test_tap_race_regacc extends tb_tap_race_test;
     // how A ended, from the capture that starts B
     if (trst) rule = rule_of(16'h0, 32'h0, 1, 0, 0, 0);
     else if (cut.after_done) rule = rule_of(x, write_first ? 32'h0 : x_before, 0, 0, 1, 0);
-    else rule = rule_of(x, write_first ? 32'h0 : x_before, 0, 1, 1, 1);
+    else rule = rule_of(x, write_first ? 32'h0 : x_before, 0, 1, !cut_before_answer(cut), 1);
     start_access(b_write, y, b_data, "capture that starts B", report);
     if (!trst) note(either(report.lost, "A cut off", "A finished"));
+    if (cut_before_answer(cut)) note("cut before the answer");
 
     // B runs to its end whatever the resets left behind
     if (clk) reset_shadow();
