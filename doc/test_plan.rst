@@ -133,6 +133,15 @@ real-power check at the collars runs in every test.
      - Per-block reset delays of 0 to 6 cycles and pulses of 1 to 10, hub first or cluster first,
        with a run, a chain access and result reads in flight and an APB access in the first cycle
        after each reset. Refusals only while a link is down, a correct run afterwards.
+   * - link_late_ready
+     - small, small_full
+     - A one-cycle hub reset whose first cycle is that of the DN_SYNC sent after an earlier hub
+       reset, while a group runs. At the hub's input the clusters' own answers are removed for the
+       drain and an UP_READY is placed as a cluster would send it LINK_ANSWER cycles after the
+       DN_SYNC reached it (``+answer``, 19 in the ``_inside`` entry). The hub must drop it, refuse
+       a RESULT read in the first cycle after the reset, send its own DN_SYNC in cycle r+33, come
+       up on the answer to it with no fault and no ERR_LINK, and send no other message or shift
+       until four cycles after that answer.
    * - link_chain_pad, link_program, link_faults, link_cut_launch
      - small
      - Chain loads through no-spare pad segments with L + 16 not a multiple of 32, the program copy

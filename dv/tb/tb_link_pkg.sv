@@ -17,13 +17,19 @@ package tb_link_pkg;
   // Message beats as delivered: downstream at the cluster's input, upstream at the hub's input.
   tb_beat_t down_log[MAX_CLUSTERS][$];
   tb_beat_t up_log[MAX_CLUSTERS][$];
+  longint unsigned shift_log[MAX_CLUSTERS][$];  // cycles of downstream chain shifts
   bit record = 1;
 
   function automatic void clear_logs();
     foreach (down_log[c]) begin
       down_log[c].delete();
       up_log[c].delete();
+      shift_log[c].delete();
     end
+  endfunction
+
+  function automatic void log_shift(int cluster, longint unsigned cycle);
+    if (record) shift_log[cluster].push_back(cycle);
   endfunction
 
   function automatic void log_beat(bit up, int cluster, longint unsigned cycle, link_beat_t beat);

@@ -103,6 +103,53 @@ class tb_link_test extends tb_test;
     end
   endtask
 
+  // After an UP_HELLO on a ready link the hub sends nothing but DN_SYNC from the fourth cycle
+  // after it until four cycles after the UP_READY that answers its latest DN_SYNC. Cycles of the
+  // logs are taken back to the hub's ports.
+  function void check_quiet_after_hello(int cluster, longint unsigned since, string what);
+    int sd = env.stages_down(cluster);
+    longint unsigned hello = 0;
+    longint unsigned ready_at = 0;
+
+    foreach (tb_link_pkg::up_log[cluster][k])
+      if (hello == 0 && tb_link_pkg::up_log[cluster][k].cycle >= since &&
+          tb_link_pkg::opcode_of(tb_link_pkg::up_log[cluster][k].beat) == int'(UP_HELLO))
+        hello = tb_link_pkg::up_log[cluster][k].cycle;
+    env.check(hello != 0, $sformatf("%s: no UP_HELLO from cluster %0d", what, cluster));
+    if (hello == 0) return;
+
+    foreach (tb_link_pkg::up_log[cluster][k]) begin
+      int latest = -1;
+      if (ready_at != 0 || tb_link_pkg::up_log[cluster][k].cycle <= hello ||
+          tb_link_pkg::opcode_of(tb_link_pkg::up_log[cluster][k].beat) != int'(UP_READY))
+        continue;
+      foreach (tb_link_pkg::down_log[cluster][n])
+        if (tb_link_pkg::down_log[cluster][n].cycle - longint'(sd) < tb_link_pkg::up_log[cluster][k].cycle &&
+            tb_link_pkg::opcode_of(tb_link_pkg::down_log[cluster][n].beat) == int'(DN_SYNC))
+          latest = int'(tb_link_pkg::down_log[cluster][n].beat.data[EPOCH_W-1:0]);
+      if (latest == int'(tb_link_pkg::up_log[cluster][k].beat.data[EPOCH_W-1:0]))
+        ready_at = tb_link_pkg::up_log[cluster][k].cycle;
+    end
+    env.check(ready_at != 0, $sformatf("%s: no UP_READY of cluster %0d answers the hub's latest DN_SYNC", what,
+                                       cluster));
+    if (ready_at == 0) return;
+
+    foreach (tb_link_pkg::down_log[cluster][k]) begin
+      longint unsigned sent = tb_link_pkg::down_log[cluster][k].cycle - longint'(sd);
+      int op = tb_link_pkg::opcode_of(tb_link_pkg::down_log[cluster][k].beat);
+      if (sent >= hello + 4 && sent < ready_at + 4 && op != int'(DN_SYNC))
+        env.fail($sformatf("%s: opcode %0d sent to cluster %0d in cycle %0d, UP_HELLO in %0d, UP_READY in %0d", what,
+                           op, cluster, sent, hello, ready_at));
+    end
+    foreach (tb_link_pkg::shift_log[cluster][k]) begin
+      longint unsigned sent = tb_link_pkg::shift_log[cluster][k] - longint'(sd);
+      if (sent >= hello + 4 && sent < ready_at + 4)
+        env.fail($sformatf("%s: shift sent to cluster %0d in cycle %0d, UP_HELLO in %0d, UP_READY in %0d", what,
+                           cluster, sent, hello, ready_at));
+    end
+    $display("[%0d] %s: cluster %0d UP_HELLO in cycle %0d, UP_READY in %0d", cycle, what, cluster, hello, ready_at);
+  endfunction
+
   static function link_beat_t beat(bit first, int op, bit [LINK_DATA_W-1:0] data = '0);
     link_beat_t b;
     b.first = first;
@@ -146,9 +193,13 @@ class test_link_resets extends tb_link_test;
     bit refused;
     int waits;
     bit done;
+    longint unsigned round_start;
+    int losses;
 
     $display("[%0d] round %0d: %s reset, cluster %0d, %s traffic", cycle, r, kind.name(), cluster,
              chain_traffic ? "chain" : "run");
+    round_start = cycle;
+    losses = tb_link_pkg::link_losses[cluster];
 
     // TRAFFIC
     if (chain_traffic) begin
@@ -215,6 +266,8 @@ class test_link_resets extends tb_link_test;
     env.idle(40);
     wait_links($sformatf("a %s reset", kind.name()));
     in_window = 0;
+    if (kind == CLUSTER && tb_link_pkg::link_losses[cluster] != losses)
+      check_quiet_after_hello(cluster, round_start, $sformatf("round %0d", r));
 
     // STATE AFTER THE RESET
     expect_faults(fault_mask, $sformatf("a %s reset", kind.name()));
@@ -285,6 +338,183 @@ class test_link_double_hub_reset extends tb_link_test;
     adopt_repairs();
     checked_run();
     expect_faults('0, "the run after two hub resets");
+  endtask
+endclass
+
+// LATEST ANSWER TO A DN_SYNC ACROSS A HUB RESET
+// The new hub's first DN_SYNC is on link_dn_valid in the first cycle of a second hub reset of one
+// cycle, the latest a DN_SYNC can leave before the drain starts again. The testbench removes the
+// clusters' own answers during the drain and puts an UP_READY with that DN_SYNC's epoch on the
+// hub's input as if a cluster had answered +answer cycles after the DN_SYNC reached it. The hub
+// must drop it, refuse a RESULT read in the first cycle after the reset, and come up on the
+// answer to its own DN_SYNC without a fault.
+class test_link_late_ready extends tb_link_test;
+  int answer_bound = 20;  // the specification's LINK_ANSWER
+  int answer;
+
+  virtual task body();
+    int big = tb_env::number(N_CLUSTERS - 1, N_MEMS - 1);  // the largest memory, a long group
+    int sync_due = LINK_DRAIN + 1;  // cycles from the end of a hub reset to its first DN_SYNC
+    longint unsigned first_end;
+    longint unsigned second_start;
+    bit [31:0] word;
+    bit refused;
+    int waits;
+    int ops_start;
+
+    process::self().srandom(env.seed);
+    answer = answer_bound;
+    void'($value$plusargs("answer=%d", answer));
+    if (answer > answer_bound)
+      $display("[%0d] answer after %0d cycles, beyond the bound of %0d, so the hub may take it", cycle, answer,
+               answer_bound);
+
+    // a group runs through both resets until the first DN_SYNC aborts it
+    standard_setup();
+    list = '{big};
+    env.enable_only(list);
+    env.start(CTRL_ALL);
+    while (srams[big].ops.size() == 0) @(env.sys.cb);
+    env.idle($urandom_range(20, 400));
+    ops_start = srams[big].ops.size();
+
+    // FIRST HUB RESET
+    @(negedge env.links.clk);
+    env.drive_reset(BLOCK_HUB, 0, 1'b0);
+    @(negedge env.links.clk);
+    env.drive_reset(BLOCK_HUB, 0, 1'b1);
+    @(posedge env.links.clk);
+    first_end = cycle;
+
+    // SECOND HUB RESET
+    // Low in the cycle the first DN_SYNC is due, so that DN_SYNC still leaves and the drain
+    // starts one cycle later.
+    repeat (sync_due) @(negedge env.links.clk);
+    env.drive_reset(BLOCK_HUB, 0, 1'b0);
+    for (int c = 0; c < N_CLUSTERS; c++) env.links.up_drop[c] = 1'b1;
+    fork
+      late_answers(second_start);
+      begin
+        @(env.sys.cb);
+        read_now(result_addr(N_CLUSTERS - 1, 0), word, refused, waits);
+      end
+    join
+    env.check(second_start == first_end + longint'(sync_due), $sformatf(
+              "second hub reset began in cycle %0d, %0d after the first ended, expected %0d", second_start,
+              second_start - first_end, sync_due));
+    env.check(srams[big].ops.size() > ops_start + LINK_DRAIN / 2,
+              "the group did not run on through the first hub reset, so the case was missed");
+    env.check(refused, "RESULT read in the first cycle after the second hub reset not refused");
+    expect_error(ERR_LINK, "a RESULT read in the first cycle after a hub reset");
+
+    // LINK AFTER THE RESETS
+    env.idle(40);
+    wait_links("a late answer across two hub resets");
+    expect_faults('0, "a late answer across two hub resets");
+    env.apb.read(REG_ERROR, word);
+    env.check(word[3:0] == ERR_NONE, $sformatf("ERROR %0d after a late answer across two hub resets", word[3:0]));
+    for (int c = 0; c < N_CLUSTERS; c++) check_session(c, second_start);
+
+    // the aborted group left no stale answer behind
+    env.apb.read(result_addr(N_CLUSTERS - 1, N_MEMS - 1), word);
+    env.check(tb_env::as_result(word).verdict inside {VERDICT_ABORTED, VERDICT_NOT_TESTED},
+              $sformatf("memory %s reads %s after the hub resets", tb_scoreboard::mem_name(big),
+                        tb_env::as_result(word).verdict.name()));
+    pick_memories();
+    adopt_repairs();
+    checked_run();
+    expect_faults('0, "the run after a late answer");
+  endtask
+
+  // Called at the falling edge before the first cycle of the second reset. Upstream beats are
+  // removed at the hub's input while the drain lasts, and the late UP_READY replaces whatever is
+  // there in its own cycle.
+  task late_answers(output longint unsigned reset_start);
+    int inject_at[N_CLUSTERS];
+    int last = LINK_DRAIN - 1;
+    @(posedge env.links.clk);
+    reset_start = cycle;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      inject_at[c] = env.stages_down(c) + answer + env.stages_up(c);
+      if (inject_at[c] > last) last = inject_at[c];
+    end
+    for (int i = 1; i <= last + 1; i++) begin
+      @(negedge env.links.clk);
+      if (i == 1) env.drive_reset(BLOCK_HUB, 0, 1'b1);
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        env.links.up_drop[c] = i <= LINK_DRAIN - 1;
+        env.links.up_inject[c] = i == inject_at[c];
+        if (i == inject_at[c]) env.links.up_beat[c] = beat(1, int'(UP_READY), sync_epoch(c, reset_start));
+      end
+    end
+  endtask
+
+  // Epoch of the DN_SYNC that left the hub in the first cycle of the second reset.
+  function bit [LINK_DATA_W-1:0] sync_epoch(int cluster, longint unsigned sent);
+    foreach (tb_link_pkg::down_log[cluster][k])
+      if (tb_link_pkg::down_log[cluster][k].cycle == sent + longint'(env.stages_down(cluster)) &&
+          tb_link_pkg::opcode_of(tb_link_pkg::down_log[cluster][k].beat) == int'(DN_SYNC))
+        return LINK_DATA_W'(tb_link_pkg::down_log[cluster][k].beat.data[EPOCH_W-1:0]);
+    env.fail($sformatf("cluster %0d: no DN_SYNC on link_dn_valid in cycle %0d, the first of the second hub reset",
+                       cluster, sent));
+    return '0;
+  endfunction
+
+  // Cycles of the logs are those at the hub's ports, less the stages on the way.
+  task check_session(int cluster, longint unsigned reset_start);
+    int sd = env.stages_down(cluster);
+    int su = env.stages_up(cluster);
+    longint unsigned reset_end = reset_start + 1;
+    longint unsigned late = reset_start + longint'(sd + answer + su);
+    longint unsigned sync_at = 0;
+    longint unsigned ready_at = 0;
+    bit late_seen = 0;
+    bit program_seen = 0;
+
+    foreach (tb_link_pkg::up_log[cluster][k])
+      if (tb_link_pkg::up_log[cluster][k].cycle == late &&
+          tb_link_pkg::opcode_of(tb_link_pkg::up_log[cluster][k].beat) == int'(UP_READY))
+        late_seen = 1;
+    env.check(late_seen, $sformatf("cluster %0d: the late UP_READY never reached the hub", cluster));
+
+    foreach (tb_link_pkg::down_log[cluster][k])
+      if (sync_at == 0 && tb_link_pkg::down_log[cluster][k].cycle >= reset_end + longint'(sd) &&
+          tb_link_pkg::opcode_of(tb_link_pkg::down_log[cluster][k].beat) == int'(DN_SYNC))
+        sync_at = tb_link_pkg::down_log[cluster][k].cycle - longint'(sd);
+    env.check(sync_at == reset_end + longint'(LINK_DRAIN) + 1, $sformatf(
+              "cluster %0d: first DN_SYNC after the second reset in cycle %0d, %0d after the reset ended", cluster,
+              sync_at, sync_at - reset_end));
+
+    foreach (tb_link_pkg::up_log[cluster][k])
+      if (ready_at == 0 && tb_link_pkg::up_log[cluster][k].cycle > sync_at + longint'(sd + su) &&
+          tb_link_pkg::opcode_of(tb_link_pkg::up_log[cluster][k].beat) == int'(UP_READY))
+        ready_at = tb_link_pkg::up_log[cluster][k].cycle;
+    env.check(ready_at != 0, $sformatf("cluster %0d: no answer to the hub's own DN_SYNC", cluster));
+    if (ready_at == 0) return;
+    env.check(ready_at - sync_at - longint'(sd + su) <= longint'(answer_bound), $sformatf(
+              "cluster %0d answered its DN_SYNC after %0d cycles, more than %0d", cluster,
+              ready_at - sync_at - longint'(sd + su), answer_bound));
+
+    // nothing but DN_SYNC leaves the hub until four cycles after the answer to its own DN_SYNC
+    foreach (tb_link_pkg::down_log[cluster][k]) begin
+      longint unsigned sent = tb_link_pkg::down_log[cluster][k].cycle - longint'(sd);
+      int op = tb_link_pkg::opcode_of(tb_link_pkg::down_log[cluster][k].beat);
+      if (sent < reset_end) continue;
+      if (sent < ready_at + 4)
+        env.check(op == int'(DN_SYNC), $sformatf(
+                  "cluster %0d: beat of opcode %0d left the hub in cycle %0d, its DN_SYNC was answered in %0d",
+                  cluster, op, sent, ready_at));
+      else program_seen = 1;
+    end
+    foreach (tb_link_pkg::shift_log[cluster][k]) begin
+      longint unsigned sent = tb_link_pkg::shift_log[cluster][k] - longint'(sd);
+      if (sent >= reset_end && sent < ready_at + 4)
+        env.fail($sformatf("cluster %0d: chain shift left the hub in cycle %0d, its DN_SYNC was answered in %0d",
+                           cluster, sent, ready_at));
+    end
+    env.check(program_seen, $sformatf("cluster %0d: no program sent after the link came up", cluster));
+    $display("[%0d] cluster %0d: late UP_READY in cycle %0d, DN_SYNC in %0d, its answer in %0d (reset ended in %0d)",
+             cycle, cluster, late, sync_at, ready_at, reset_end);
   endtask
 endclass
 

@@ -138,6 +138,10 @@ package tb_tests_pkg;
           test_link_double_hub_reset t = new();
           test = t;
         end
+        "link_late_ready": begin
+          test_link_late_ready t = new();
+          test = t;
+        end
         "link_chain_reset": begin
           test_link_chain_reset t = new();
           test = t;

@@ -207,6 +207,7 @@ module tb_top;
     assign link_up_data[c] = hub_up_data;
 
     always @(posedge clk) if (cluster_rst_n[c] && down_valid[0]) tb_link_pkg::log_beat(0, c, tb_sram_pkg::cycle, down_data[LINK_W-1:0]);
+    always @(posedge clk) if (cluster_rst_n[c] && down_valid[1]) tb_link_pkg::log_shift(c, tb_sram_pkg::cycle);
 
     // CLUSTER CONTROLLER
     // The full-size bench links one prebuilt cluster model into every position, because inline
