@@ -107,6 +107,18 @@ Top-level tests
      - small
      - ABORT during the spare column pass (RMODE_COL_MAP), checked like abort_phases, then a
        clean run.
+   * - abort_prepare, abort_end
+     - small
+     - ABORT in every cycle (or every stride-th) from START to the first launches and around the
+       end of a run, each followed by a START at once, a few cycles later or at every cycle of the
+       window. A restarted run must launch the same groups in the same cycles after START and end
+       with the same CYCLES as the same run from idle.
+   * - abort_estimate
+     - small
+     - Two programs that differ in one pause count and launch a different cluster first. A run of
+       one is aborted in every third cycle of its preparation, from a phase the seed chooses, the
+       pause is rewritten and the other is started at once. The restarted run must equal the
+       other program's run from idle.
    * - cover_refusals
      - small, small_full
      - START refused while an APB chain is open, writes to left-out units (ERR_NOT_BUILT),

@@ -574,6 +574,94 @@ class test_abort_prepare extends tb_race_test;
   endtask
 endclass
 
+// ESTIMATE OF AN ABORTED RUN
+// Two programs differ only in the count of one pause element. The pause adds to every group
+// time, so the cluster with two short groups has the most time left under the long pause and the
+// cluster with one long group under the short one, and the first launch goes to a different
+// cluster. A run of one program is aborted while its estimate runs, the pause is rewritten, and
+// a START follows as early as the hub takes it. The restarted run must launch and end exactly as
+// the new program's run from idle, so nothing of the aborted run's estimate may be used.
+class test_abort_estimate extends tb_race_test;
+  tb_race_config configs[2];
+  int pauses[2] = '{1, 2000};
+
+  virtual task body();
+    int window = 0;
+    int stride = 1;
+
+    void'($value$plusargs("stride=%d", stride));
+    members = '{tb_env::number(0, 0), tb_env::number(0, 4), tb_env::number(1, 0)};
+    configs[0] = new("short pause", members, 30, CTRL_ARRAY);
+    configs[1] = new("long pause", members, 30, CTRL_ARRAY);
+    race_setup(30);
+    env.load_program(pause_program(pauses[0]));
+    use_config(configs[0]);
+    foreach (configs[k]) begin
+      set_pause(pauses[k]);
+      reference(configs[k]);
+    end
+
+    // the two programs must order the first launches differently, or a stale estimate goes unseen
+    env.check(configs[0].launches[0].cluster != configs[1].launches[0].cluster, $sformatf(
+              "both programs launch cluster %0d first, so the case was missed", configs[0].launches[0].cluster));
+    foreach (configs[k])
+      if (configs[k].launches[0].at + 4 > longint'(window)) window = int'(configs[k].launches[0].at) + 4;
+
+    for (int offset = 2 + $urandom_range(stride - 1); offset <= window; offset += stride)
+      foreach (configs[k]) switch_program(k, offset);
+    $display("[%0d] abort_estimate: aborts every %0d cycles up to +%0d, both ways", cycle, stride, window);
+  endtask
+
+  // Spare and verify sections are never selected, but stay valid.
+  static function tb_program pause_program(int pause);
+    tb_program p = new();
+    p.elem[0] = tb_program::march(0, 0, 0, '{OP_W0});
+    p.elem[1] = tb_program::march(0, 0, 0, '{OP_R0});
+    p.elem[2] = tb_program::pause(pause);
+    p.set_section(SEC_SPARE, 0, 1);
+    p.set_section(SEC_ARRAY, 0, 2);
+    p.set_section(SEC_VERIFY, 0, 1);
+    return p;
+  endfunction
+
+  // The element is locked until the aborted run has ended, so the write is repeated until taken.
+  // A refused write to a locked register records no error code.
+  task set_pause(int pause);
+    bit slverr;
+    int refused = 0;
+    march_elem_t elem = tb_program::pause(pause);
+    do begin
+      env.apb.write_status(REG_ELEM + 16'(4 * 2), elem, slverr);
+      if (slverr) refused++;
+    end while (slverr && refused < 200);
+    env.check(!slverr, "pause element still locked 200 writes after the abort");
+    env.prog.elem[2] = elem;
+  endtask
+
+  task switch_program(int from, int offset);
+    int to = 1 - from;
+    longint unsigned started;
+    longint unsigned aborted;
+    longint unsigned restarted;
+    int refused;
+    string label;
+
+    set_pause(pauses[from]);
+    clear_and_start(configs[from], started);
+    abort_at(started + longint'(offset), aborted);
+    set_pause(pauses[to]);
+    start_at(configs[to].phases, 0, restarted, refused);
+    label = $sformatf("%s aborted at +%0d, %s started at +%0d", configs[from].name, offset, configs[to].name,
+                      restarted - started);
+    $display("[%0d] %s", cycle, label);
+    env.idle(2);  // the aborted run's irq may rise in the cycle after the START
+    env.check(rises_between(started + 1, restarted + 1) == 1, $sformatf(
+              "%s: irq rose %0d times for the aborted run (at%s)", label, rises_between(started + 1, restarted + 1),
+              rise_text(started)));
+    check_restart(configs[to], restarted, refused, label);
+  endtask
+endclass
+
 // ABORT AT THE END OF A RUN
 // The end cycle, in which IRQ_STATUS[0] is set, comes from the same run from idle. ABORT is
 // written in every cycle around it and followed by a START aimed at the end cycle itself, at the

@@ -282,6 +282,10 @@ package tb_tests_pkg;
           test_abort_prepare t = new();
           test = t;
         end
+        "abort_estimate": begin
+          test_abort_estimate t = new();
+          test = t;
+        end
         "abort_end": begin
           test_abort_end t = new();
           test = t;
