@@ -191,9 +191,10 @@ real-power check at the collars runs in every test.
    * - tap_network_poll
      - small_full
      - NETWORK polls that go from Update-DR straight to Select-DR, each writing the same masks,
-       with every SIB open and with one. The polls must reach STALE = 0, and the fresh capture and
-       ENABLE over APB must then show the masks written. In one round the masks change after two
-       polls, and the fresh capture must show the new ones.
+       with every SIB open and with one, and in one round with new masks from the third poll on.
+       Every capture with STALE = 0 must show the masks of the scan before it. The polls must
+       reach STALE = 0 after a scan that wrote the masks in force, and ENABLE over APB must then
+       show them.
    * - tap_race_write, tap_race_read, tap_race_network
      - small_full
      - TRST, a clk reset or both cut into a REGACC access or a NETWORK write at offsets from the
@@ -215,6 +216,51 @@ Its configuration has a pre-build step (``dv/tb/configs/fullsize_full.pre``) tha
 tj_cluster once, at 32 memories and with its bound checkers, as a Verilator library. The bench is
 then built with ``TB_CLUSTER_LIB`` defined and places the library's wrapper (tj_cluster_lib) at
 every cluster position, and the cover points bound inside the cluster are left out of that build.
+
+Rules that other checks rest on
+-------------------------------
+
+The link model and the proofs each assume a rule about the other side of an interface. The
+specification now states these rules, and we looked for a top-level test of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Rule
+     - Top-level test
+     - What the test reaches
+   * - A cluster answers a DN_SYNC within LINK_ANSWER (20) cycles, and the hub drops upstream
+       messages that end before r+31 after its reset
+     - link_late_ready, link_double_hub_reset
+     - link_late_ready places an answer at the bound and one cycle inside it, at zero and four
+       stages. The clusters' own answer times are measured only where they have nothing to abort.
+       link_double_hub_reset lets a real cluster answer while it aborts a group. No test reaches
+       the cluster's worst case, an abort with four lanes at read latency 3, because the small
+       configuration, where the link tests run, has no four memories of one type at that latency
+       in a cluster.
+   * - The hub sends a cluster nothing but DN_SYNC until four cycles after the UP_READY of its
+       latest DN_SYNC, after its own reset and after an UP_HELLO on a ready link
+     - link_late_ready, link_resets
+     - Messages and chain shifts, taken from the logs at the cluster's input. After a hub reset
+       only the default build sends shifts at once (the loader), so the min build checks
+       messages alone. link_resets checks every cluster reset alone that took a ready link down.
+   * - A run forms no group before the estimate of its own START has finished, and a START drops
+       an estimate that an aborted run left running
+     - abort_estimate, abort_prepare
+     - abort_estimate changes the estimate between the aborted run and the restart, and the two
+       programs launch a different cluster first, so an old estimate would show in the launch
+       order. abort_prepare restarts with other phases, enables and budget.
+   * - A START after an abort begins from the scheduler state of a START from idle
+     - abort_prepare, abort_end, abort_estimate
+     - The restarted run must launch the same groups in the same cycles after START and end with
+       the same CYCLES as the same run from idle, with no slack.
+   * - No analyzer lane load in the cycle of finish or the three cycles after it
+     - none
+     - The cluster issues every lane load, and the specification says it never issues one
+       there. We found no sequence at the ports of tj_top that could make it do so, so no
+       top-level test covers it. The specification leaves it to the checkers of the analyzer
+       and of the cluster.
 
 Cover points
 ------------
