@@ -232,3 +232,68 @@ sound. The cases below were fixed in the plan before the RTL was written.
        others stay busy until software writes CTRL.RELEASE.
      - boot_chain_broken, boot_chain_length
 
+
+Review of the chain length check, the link answer bound and the crossing recovery
+---------------------------------------------------------------------------------
+
+The shadow clear and length check of the repair chain, the cluster's answer
+bound to DN_SYNC and the single-bit recovery of tj_handshake were reviewed
+from the requirements, the plan and the specification alone, without the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - CR-1
+     - Collar 1 of a cluster of two 66-bit segments has chain_en_i stuck at
+       1. During back-to-back shifts it shifts with the others, so the out
+       stream is 132 zeros and the marker, and the UPDATE passes. Between
+       the last shift and MG_UPDATE it shifts twice more on its own, so its
+       segment is loaded two places off with marker_ok = 1.
+     - high
+     - None yet. The specification limits the guarantee to shadow bits and
+       chain data wires, and the known-issues list carries the case with
+       the fix we would make (an idle cycle after every shift while the
+       marker is in the chain, about 2,100 more boot cycles).
+     - not covered
+   * - CR-2
+     - A DN_SYNC reaches a cluster in the middle of an OPEN_ALL length check
+       of 2,112 bits. If the check ran on, UP_READY would leave about 2,100
+       cycles late, a second hub reset would take it as the answer to its
+       own DN_SYNC, and the real answer would raise a false link fault.
+     - medium
+     - A DN_SYNC stops every chain command, the length check included, in
+       the next cycle. The specification says so in Link start and resets.
+     - a_sync_answered in the cluster checker on every top-level test; no
+       directed test sends DN_SYNC during a length check yet
+   * - CR-3
+     - With a synchronizer bit that settles one edge late, a clk reset just
+       before the tck side takes a REGACC answer is learned after its
+       two-cycle watch, and the access reads as finished where the REGACC
+       section promises LOST.
+     - low
+     - The data is right. The case is in the known-issues list with the
+       fix (a three-cycle watch).
+     - not covered in simulation, which has no late bits
+   * - CR-4
+     - The crossing text gave three round trips (about 12 tck cycles) in one
+       section and six steps (at most 39) in another, and its per-step
+       bound ignored a late-settling bit.
+     - specification
+     - Clock crossing, TAP reset and REGACC now give one bound in rounds
+       that holds with late bits.
+     - handshake_progress (to depth 32)
+   * - CR-5
+     - A collar of width 72 wired where its type entry says 144 has the
+       same segment length, so no chain check sees it, although the
+       Integration section said a geometry mismatch shows up as a chain
+       error.
+     - specification
+     - The Integration section now says which mismatches are seen.
+     - not applicable

@@ -291,7 +291,10 @@ The testbench connects the blocks the way an integrator does:
   to every collar of the cluster.
 - mem_index_i of collar m is tied to the constant m, and the collar's
   geometry parameters must match the type entry of that memory (TYPE_MAP).
-  A geometry mismatch shows up as a chain error (see `Repair chain`_).
+  A mismatch that changes a cluster's chain length shows up as a chain
+  error (see `Repair chain`_). One that keeps every segment's length (a
+  different width, latency or scramble, for example), or two mismatches in
+  one cluster whose length errors cancel, is not detected.
   Collars of one geometry are one module, whatever their position.
 - A cluster and its collars share one reset. The hub, each cluster and each
   link pipe may take rst_n through their own pipelines, so they can enter
@@ -604,6 +607,9 @@ Cluster side:
    (16) cycles.
 2. On DN_SYNC, in any state, it drops a message it was assembling, aborts a
    running group as DN_ABORT does, and closes an open chain without update.
+   A chain command still being carried out, a length check included, stops
+   in the cycle after the DN_SYNC, and the clear of the next OPEN makes a
+   half-shifted chain harmless.
    Once the group sequencer and the chain are idle it answers UP_READY with
    the epoch of that DN_SYNC, within LINK_ANSWER cycles (`Cluster timing`_).
    Until that UP_READY has left it again takes no message but DN_SYNC and
@@ -1400,6 +1406,11 @@ and the boot load. The reasons are these:
 After LCH_OPEN the guarantee needs the stream to start with the marker.
 Every hub path shifts it first, and the cluster does not check what it is
 sent.
+
+The guarantee covers the shadow bits and the chain data wires. It does not
+cover a collar whose chain_en_i is stuck at 1. Such a collar shifts in step
+with the others during back-to-back shifts, so the stream checks pass, and
+it then shifts on its own between the last shift and MG_UPDATE.
 
 The cluster acts on the link chain commands as follows.
 
@@ -2442,8 +2453,11 @@ every SIB, clears the REGACC report and marks the network copy stale, and
 tdo_en is low. A REGACC access or ENABLE write not yet handed to the clk
 domain is dropped. One already handed over completes there and its answer is
 dropped, so it is never reported. After trst_n rises each crossing recovers
-in three round trips between tck and clk, about 12 tck cycles at 50 MHz tck
-and 400 MHz clk, and an access started meanwhile waits. The recovery counts
+in six recovery steps, at most 39 tck cycles at 50 MHz tck and 400 MHz clk
+(see `Clock crossing`_), and an access started meanwhile waits. Recovery also
+waits while the clk side holds a word that tj_regs has not taken yet, for
+example a REGACC access behind an APB OPEN_ALL of a 2,112-bit chain, which
+takes about 2,200 clk cycles. The recovery counts
 no cycles, so a slow or stopped clock delays it but never cuts it short. Nothing in
 the clk domain is reset, and clk-domain sequences, fuse program pulses among
 them, continue and keep their timing.
@@ -2748,7 +2762,10 @@ A step takes one round trip, at most 6 rounds, where a round contains an
 edge of each clock. Counted from the end of the later reset, with the
 destination holding no word, both sides end recovery within 36 rounds and
 see each other ready within 39. At 50 MHz tck and 400 MHz clk a round is one
-tck cycle. After a reset of both sides the reset values of the mirror flop
+tck cycle. These bounds hold with synchronizers that settle on time, and
+handshake_progress checks them. A bit of each synchronizer in the loop that
+settles late can stretch a step to 8 rounds, and the bounds to 48 and 52
+rounds. After a reset of both sides the reset values of the mirror flop
 (0) and of the synchronized step bit (1) usually answer the first steps at
 once, so recovery is shorter.
 

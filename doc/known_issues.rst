@@ -144,6 +144,29 @@ Weaknesses found by reasoning
   the cluster does not check the first 16 bits it is sent, so a hub fault
   that sent zeros first could pass a short chain. The chain proof states
   the property for marker-led streams only.
+- **Shift enable stuck at 1 in one collar.** The length guarantee covers
+  shadow bits and chain data wires only. A collar whose own chain_en_i is
+  stuck at 1 shifts with the others while the shifts come back to back, so
+  every stream check passes, and then shifts alone between the last shift
+  and MG_UPDATE, which loads its segment moved by two or more places. Boot
+  shifts back to back where slots are equal and no record waits, and the
+  fuse read-outs pause between slots, so both paths can load or blow wrong
+  records. An idle cycle after every shift while the marker is in the chain
+  would expose it, at about 2,100 more boot cycles at 1,024 memories. Not
+  built.
+- **Geometry mismatch of equal length.** A collar whose geometry differs
+  from its type entry but whose segment has the same length (a different
+  width, latency or scramble), or two mismatches in one cluster whose length
+  errors cancel, passes every chain check. The specification's Integration
+  section says so.
+- **REGACC answer window with a late synchronizer bit.** The tck side
+  watches for a clk reset for two tck cycles after it takes an answer. With
+  a synchronizer bit that settles one edge late, a clk reset whose first edge
+  falls just before the answer is taken can be learned a cycle after that
+  window, and the access then reads as finished, not LOST. The data is
+  right (the handshake proofs hold a_deliver_data with late bits), but the
+  REGACC section's "before the third rising edge, always LOST" bound does
+  not hold under that model. Simulation has no late bits.
 - **Stuck bits inside a segment.** The chain proof places stuck wires only
   at the ends of segments. A stuck bit inside a segment follows the same
   argument in the specification but is not proved on its own.

@@ -140,7 +140,7 @@ result. Test time is measured with two link stages in each direction.
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.4% of lines (4,445 of 4,473), 98.2% of branches (1,859 of 1,893) | `make coverage` |
 | Test plan cover points | every point hit | 149 of 149 | `make coverage` |
-| Formal proofs | every property proved | every task passes, some of them bounded, except the three handshake tasks with mixed synchronizer samples (see the known issues) | `make formal` |
+| Formal proofs | every property proved | every task passes, some of them bounded (see the known issues) | `make formal` |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,305 cells, +1,288 ps | `make synth-cluster` |
