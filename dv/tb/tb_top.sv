@@ -37,6 +37,10 @@ module tb_top;
   logic                                    fuse_pgm;
   logic [11:0]                             fuse_paddr;
 
+  // A netlist was synthesized with these parameters and takes none.
+`ifdef TB_NETLIST
+  tj_top dut (
+`else
   tj_top #(
       .N_CLUSTERS(N_CLUSTERS),
       .N_MEMS(N_MEMS),
@@ -46,6 +50,7 @@ module tb_top;
       .HAS_FUSE(HAS_OPTIONS),
       .HAS_DIAG(HAS_OPTIONS)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(hub_rst_n),
       .psel(apb.psel),
@@ -218,6 +223,8 @@ module tb_top;
     end
 
     tj_cluster_lib cluster (
+`elsif TB_NETLIST
+    tj_cluster cluster (
 `else
     tj_cluster #(
         .N_MEMS(N_MEMS)
