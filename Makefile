@@ -150,6 +150,22 @@ synth: $(addprefix synth-,$(SYNTH_BLOCKS))
 $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 	bash syn/block/run.sh $(SYNTH_$*) $(abspath $(BUILD))/syn/$*
 
+# NETLIST CHECKS (outside CI)
+# tj_top and tj_cluster of the small configuration with every option, synthesized with the bench's
+# parameters: one top-level test on the netlists, and a reset from unknown values in Icarus
+NETLIST_DEPS := $(wildcard rtl/*.sv rtl/*.f syn/block/*) dv/tb/tb_cfg_pkg.sv dv/tb/configs/small_full.args \
+  dv/netlist/tb_params.sv dv/netlist/netlist.py
+.PHONY: netlist-synth netlist-test netlist-x
+netlist-synth: $(BUILD)/netlist/ports.txt
+$(BUILD)/netlist/ports.txt: $(NETLIST_DEPS)
+	$(PYTHON) dv/netlist/netlist.py synth --build $(BUILD)
+
+netlist-test: $(BUILD)/netlist/ports.txt
+	$(PYTHON) dv/netlist/netlist.py test --build $(BUILD) --jobs $(JOBS)
+
+netlist-x: $(BUILD)/netlist/ports.txt
+	$(PYTHON) dv/netlist/netlist.py x --build $(BUILD)
+
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner
 synth-bira:
 	bash syn/bira/run.sh $(abspath $(BUILD))/syn/bira
