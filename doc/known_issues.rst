@@ -92,6 +92,39 @@ Checks not in CI yet
   tj_cluster at 32 memories and tj_top at 32 clusters, and all three meet
   400 MHz before placement (tj_top takes about an hour, most of it in ABC).
   make pnr is not written, so no block has been placed and routed.
+- **Netlist checks.** make netlist-test and make netlist-x run outside CI,
+  on tj_top and tj_cluster of the small configuration with every option
+  (see the test plan). make netlist-synth gives 132,383 cells for tj_top,
+  with 12 fakeram7_256x32 macros, and 130,862 for tj_cluster. The two
+  syntheses took 1,006 s and 988 s side by side, and mapping the cells to
+  their Liberty functions another 66 s and 72 s. What was run:
+
+  - make netlist-x passes. No control output bit was X or away from its
+    reset value in the 8 reset cycles, and none went X in the 1,000 cycles
+    after release. Icarus took 60 s to compile and 162 s to run. In a copy
+    run by hand with activity counters, the links carried beats both ways
+    after release and repair_done rose at cycle 380. By hand, the same
+    bench with no reset at all named 349 failing bits, and with a sample
+    before the first clk edge 319.
+  - make netlist-test passes one_cluster_s4 on the netlists: 106,136 cycles
+    in 101 s after a 1,401 s build with two jobs on a loaded machine. The
+    scoreboard checked 133 port sections (231,068 operations) and 4,163
+    APB transfers, the same figures as the RTL run of that test (19 s).
+    This run used netlists made by hand with the commands of make
+    netlist-synth, and the later make netlist-synth wrote byte-identical
+    netlists and flat netlists.
+
+  What the checks leave out:
+
+  - The Verilator run uses each cell's Liberty function instead of the
+    platform's Verilog model, so a fault in a Verilog cell model would show
+    only in the Icarus check.
+  - In the netlist run the 20 bound checkers of the hub and cluster units
+    are off and the cover points are not counted.
+  - The X check drives no APB, TAP or collar traffic, so it shows only the
+    state that reset and the link start reach.
+  - Only the small configuration is simulated as a netlist.
+
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check

@@ -262,6 +262,78 @@ specification now states these rules, and we looked for a top-level test of each
        top-level test covers it. The specification leaves it to the checkers of the analyzer
        and of the cluster.
 
+Netlist checks
+--------------
+
+Before a release we run two checks on the synthesized netlists of tj_top and tj_cluster, outside CI.
+``make netlist-synth`` takes both blocks of the small configuration with every option on
+(small_full) through the stock flow's synthesis of ``syn/block``, with exactly the parameters the
+bench gives them. A small program (``dv/netlist/tb_params.sv``) prints those parameters from
+``tb_cfg_pkg``, so they are written only once. The collars, link pipes, memory models and fuse
+model stay RTL or behavioral, and the fakeram7_256x32 macros in tj_top run on our own model in
+``dv/model``. The flow drops every initial value, so no flop or RAM starts known.
+
+Icarus runs the netlists on the platform's ASAP7 cell models (``*RVT*.v`` and ``empty.v``).
+Verilator 5.052 cannot take them at this size, because its run time grows much faster than the
+cell count (a chain of 4,000 AND2 cells took 17 s, one of 8,000 took 206 s), and tj_cluster alone
+had not verilated after 15 minutes. For the Verilator run Yosys therefore replaces every cell by its function from
+the platform's RVT TT Liberty files and flattens the cells into their modules
+(``tj_top_flat.v`` and ``tj_cluster_flat.v`` beside the netlists). The wiring between cells is the
+flow's, and only the cell models differ between the two runs.
+
+``make netlist-test`` builds the top-level bench in Verilator with ``TB_NETLIST`` defined, which
+places the two netlists without parameter overrides, and runs one_cluster_s4 of
+``small_full.list`` from random initial state with the pass rule of ``make test``. The bench takes
+its files from ``dv/tb/bench.f``, which is the top-level file list without the bound checkers and
+the cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Check
+     - Netlist run
+     - Reason
+   * - Scoreboard, model and solver checks, chain read-back and result records
+     - on
+     - They look only at ports, links, registers and memory ports
+   * - Assertions of tb_top (idle_outputs, no_ready_in_reset, idle_in_reset) and the real-power
+       check
+     - on
+     - They look only at ports
+   * - tj_collar_chk
+     - on
+     - The collars stay RTL
+   * - The 20 checkers of ``rtl/tj_chk.f`` and ``rtl/tj_chk_full.f``
+     - off
+     - They are bound into units inside tj_top and tj_cluster and read signals that the netlist
+       does not keep
+   * - Cover points of ``dv/tb/tb_cover.sv``
+     - off
+     - They are bound with the RTL parameters of tj_top and tj_cluster and into tj_bira_if. They
+       count events and check nothing
+
+``make netlist-x`` runs both netlists in Icarus from X with a small testbench
+(``dv/netlist/tb_reset_x.sv``). The clusters are linked to the hub without stages, no collar
+answers (resp_i and chain_so_i are 0), APB is idle, tms is high and the fuse array reads blank.
+
+- trst_n falls 1 ns after the start with tck stopped, and tdo and tdo_en are sampled before the
+  first tck edge.
+- rst_n is low from the start. Every output is sampled at the falling clk edge of each of the 8
+  reset cycles that follow the first rising edge, with trst_n low and tck running at 50 MHz.
+- rst_n and trst_n then rise together, and every output is sampled for 1,000 more cycles, in which
+  the links come up and the boot loader reads the blank fuse array and ends.
+
+The specification holds reset values while rst_n is low and gives no minimum reset length, so we
+expect them from the first clk edge of the reset, as it states for the collar's memory port.
+
+Control outputs are the outputs of tj_top and tj_cluster that have a reset value in the port
+tables of the interface specification, and every valid, enable, busy, ready or interrupt output.
+A data bus qualified by a valid may stay X only if it has no reset value, and among these ports
+that is link_dn_data alone. In reset every control output must be known and at its reset value.
+After reset it must stay known. The check prints every failing bit by name with its cycle and
+fails on any.
+
 Cover points
 ------------
 

@@ -77,6 +77,7 @@ testbench models. Ports, links, registers and algorithms are specified in
 | `dv/tb/` | Top-level testbench, memory model and tests |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Test lists and the known-failure list |
+| `dv/netlist/` | Netlist checks: the parameter printer, the Icarus reset testbench and their driver |
 | `dv/mutants/` | Mutant draw and run scripts |
 | `doc/` | Interface specification, design review, known issues |
 | `include/` | C register header |
@@ -86,8 +87,9 @@ testbench models. Ports, links, registers and algorithms are specified in
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with Yices and Bitwuzla, GNU make, Python 3, ccache, lcov and OpenOCD.
-`make model` also needs rumur, and the synthesis targets need the OpenROAD
-flow scripts in `$FLOW_HOME`.
+`make model` also needs rumur, the synthesis and netlist targets need the
+OpenROAD flow scripts in `$FLOW_HOME`, and `make netlist-x` needs Icarus
+Verilog 13.
 
 ```
 make lint     # Verilator -Wall and slang on both builds, the cluster, the collar and the link pipe
@@ -100,6 +102,8 @@ make model    # Murphi model of the hub-cluster link (outside CI)
 make accept   # 2,000 seeded chips against the model and the solver (outside CI)
 make boot-full # boot tests on 32 clusters of 32 memories (outside CI)
 make synth    # tj_collar, tj_cluster and tj_top through synthesis and timing (outside CI)
+make netlist-test # one_cluster on the synthesized tj_top and tj_cluster netlists (outside CI)
+make netlist-x    # the same netlists reset from X in Icarus, every control output known (outside CI)
 ```
 
 CI runs `bash .ci/run`, which installs what is missing and calls `make ci`
@@ -146,6 +150,8 @@ result. Test time is measured with two link stages in each direction.
 | tj_cluster at 32 memories | no negative slack | 159,305 cells, +1,288 ps | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 472,917 cells, +718 ps, hold +55 ps | `make synth-top` |
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
+| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
+| Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
 | CI time on eight cores | at most 15 minutes, about 30 with coverage, formal and mutants | 27 min 33 s for the whole run with a synthesis job on two of the cores (15-minute aim not met) | `.ci/run` |
 | CI time on two cores | at most 60 minutes | 79 min 54 s for an earlier commit on a loaded machine, about 70 minutes estimated now (not met, see the known issues) | `.ci/run` |
