@@ -29,8 +29,10 @@ Checks not in CI yet
   of a mix, for example) has its own branch points, and counted that way
   the branches reached 89.1%, below the 90% asked, in a run of the CI
   lists with random_chips added on mix_b_full and mix_c_full. The
-  exclusions in ``dv/tb/coverage.vlt`` name RTL line numbers, so an RTL edit
-  above an excluded line must move its exclusion. Nothing checks that yet.
+  exclusions in ``dv/tb/coverage.vlt`` name RTL line numbers. make coverage
+  fails when an excluded line, or either end of an excluded range, no
+  longer holds the text written next to its exclusion, but an edit inside
+  a range that leaves both ends in place is not caught.
 - **Full-size configuration.** The 32 x 32 build with every option
   (fullsize_full) now builds and passes its boot list, but not in CI time,
   so ``fullsize_full.boot.list`` runs outside CI. Its pre-build step

@@ -423,37 +423,35 @@ lcov, checkers left out. The target is 90% of the lines and of the branches of `
 also hold every file to it.
 
 Lines that no test can reach are switched off with ``coverage_off`` in ``dv/tb/coverage.vlt``,
-which the coverage build gives Verilator with the RTL. The line numbers follow the RTL, so
-an RTL edit above an exclusion must move it. Every exclusion is listed here.
+which the coverage build gives Verilator with the RTL. An exclusion names RTL line numbers, so
+each one also carries the text of its line, or of the first and last lines of its range. Before
+it builds anything, ``make coverage`` compares that text with the RTL (runs of whitespace count
+as one space) and fails with the exclusion's file and lines when they differ, also naming the
+line that now holds the text if exactly one does. An edit inside a range that leaves both ends
+in place is not caught. Every exclusion is listed here, and the line numbers are in
+``dv/tb/coverage.vlt``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 64
+   :widths: 30 70
 
    * - File
-     - Lines
      - Reason
    * - tj_bira.sv
-     - 313-334
      - string_count and string_table size parameters and run during elaboration only
    * - tj_bira_sub.sv
-     - 196-201
      - decisions_of sizes a parameter and runs during elaboration only
    * - tj_cluster_rx.sv
-     - 26-28
      - Return statements in the case arms of beats_of. Verilator 5.052 never counts a return in
        a branch of a function, although the function's first line counts every call.
    * - tj_regs_prog.sv
-     - 131
      - Return statement in a branch of elem_valid, as above
    * - tj_boot_check.sv, tj_diag.sv, tj_fuse_seq.sv, tj_group_seq.sv, tj_hub_chain.sv,
        tj_hub_link.sv, tj_rchain.sv, tj_regs.sv, tj_sched_time.sv, tj_tap.sv, tj_tap_net.sv,
        tj_tap_regacc.sv
-     - 230, 250, 281, 640, 282, 176, 201, 533, 106, 91, 324, 298
      - Default arm of a state machine's case statement. Every state register is reset and is
        only ever assigned named states, so the arm needs an encoding the state type does not use.
    * - tj_fuse_write.sv
-     - 349-350
      - Empty default arm of the programming state machine, as above
 
 We measured both builds with the CI lists of ``small.list`` and ``small_full.list`` as they stood

@@ -176,6 +176,55 @@ class Scheduler:
 
 
 # COVERAGE
+def check_exclusions(build):
+    """Each coverage_off line of dv/tb/coverage.vlt ends with the text of the RTL line it excludes,
+    or of the first and last lines of its range, and that text must still be there."""
+    vlt = ROOT / "dv" / "tb" / "coverage.vlt"
+    log = build / "coverage" / "exclusions.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    rule_form = re.compile(r'coverage_off -file "\*?(rtl/[^"]+)" -lines (\d+)(?:-(\d+))?')
+    problems = []
+    total = bad = 0
+
+    def flat(text):
+        return " ".join(text.split())
+
+    for number, line in enumerate(vlt.read_text().splitlines(), 1) if vlt.exists() else []:
+        rule, _, expected = (part.strip() for part in line.partition("//"))
+        if not rule or rule == "`verilator_config":
+            continue
+        total += 1
+        match = rule_form.fullmatch(rule)
+        name = f"{match.group(1)} {match.group(2)}{'-' + match.group(3) if match.group(3) else ''}" if match else rule
+        found = []
+        if not match or not expected:
+            found.append("not read: a coverage_off line needs -file, -lines and the expected text")
+        else:
+            path = ROOT / match.group(1)
+            lines = [int(match.group(2))] + ([int(match.group(3))] if match.group(3) else [])
+            texts = [flat(part) for part in expected.split(" ... ")]
+            source = path.read_text(errors="replace").splitlines() if path.exists() else []
+            if not source or len(texts) != len(lines):
+                found.append("not read: the file is missing, or there is not one text per end of the range")
+            for line_number, text in zip(lines, texts) if source else []:
+                actual = flat(source[line_number - 1]) if 0 < line_number <= len(source) else "(no such line)"
+                if actual == text:
+                    continue
+                # name the line that now holds the text, when exactly one does
+                moved = [i for i, other in enumerate(source, 1) if flat(other) == text]
+                hint = f" (the text is now on line {moved[0]})" if len(moved) == 1 else ""
+                found.append(f"line {line_number} reads '{actual}', expected '{text}'{hint}")
+        bad += bool(found)
+        problems += [f"exclusion {name} (coverage.vlt line {number}): {problem}" for problem in found]
+    if not total:
+        problems.append("no exclusion read from dv/tb/coverage.vlt")
+    log.write_text("".join(f"{problem}\n" for problem in problems))
+    for problem in problems:
+        print(f"coverage {problem}", flush=True)
+    print(f"coverage exclusions: {total - bad} of {total} on their lines", flush=True)
+    return [("coverage/exclusions", not problems, 0.0, log)]
+
+
 def coverage_records(path):
     """(type, hierarchy, comment, count) of every record in a Verilator coverage file."""
     for line in path.read_text(errors="replace").splitlines():
@@ -293,7 +342,7 @@ def main():
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     known = {entry[0]: " ".join(entry[1:]) for entry in read_list(KNOWN)} if KNOWN.exists() else {}
-    results = []
+    results = check_exclusions(build) if args.coverage else []
 
     # Every job takes one slot per thread. The proofs start first because they run longest on one
     # slot, then the builds, then each finished build's mutants ahead of its tests, because a
