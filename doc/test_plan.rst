@@ -55,7 +55,7 @@ Top-level tests
        against model and solver, the chain image against the model, and a VERIFY-only re-test of
        every repaired memory with zero fails.
    * - random_chips
-     - small, mix_a, mix_b, mix_c
+     - small, small_full, mix_a_full, mix_b_full, mix_c_full
      - Seeded chips with random cells, rows, columns, clusters, faulty spares and faults that appear
        only while a spare is in use, a third with committed spares loaded first and a third with a
        random phase subset. ``make accept`` runs 2,000 chips.
@@ -92,7 +92,7 @@ Top-level tests
      - Plain OPEN and OPEN_ALL loads over a chain one bit or one segment short or long or stuck at
        0 or 1, with old contents or data that put the marker at the checked bits.
    * - test_time
-     - mix_a, mix_b, mix_c
+     - mix_a_full, mix_b_full, mix_c_full
      - Run time within 115% of the model's lower bound on the three fixed mixes.
    * - cover_repair_pairs
      - small
@@ -476,8 +476,9 @@ the exclusions above. The mixes of the default build were not run.
 lcov counts a branch once per record, and Verilator writes a record per module instance, so the
 lcov figure weighs a branch by the number of its instances. The mixes add many collar and
 cluster instances that a fault-free test_time run reaches only in part. Without the mixes the
-lcov figure is 97.4%. With mix_b and mix_c running test_time alone it was 87.3%, so both now run
-random_chips as mix_a does.
+lcov figure is 97.4%. With mix_b and mix_c running test_time alone it was 87.3%, so every mix
+runs random_chips as well. The mixes now run in the default build only, each with test_time and
+random_chips.
 
 Counted once per branch point, every file is above 90%. The files below 100% in the small,
 small_full and unit runs are these.
