@@ -178,7 +178,7 @@ synth-sched:
 accept:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests --suite accept --timeout 7200
 
-# FULL-SIZE BOOT (outside CI): 32 clusters of 32 memories, each cluster linked from one prebuilt library
+# FULL-SIZE BOOT (outside CI): the boot tests on 32 clusters of 32 memories that CI leaves out
 boot-full:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests --suite boot --filter top_fullsize_full --timeout 3600
 

@@ -211,11 +211,14 @@ real-power check at the collars runs in every test.
        unrepairable memory's full log, the clear, and the newest entry read over APB while words
        are stored, with a clear in mid-run.
 
-The full-size boot test (``fullsize_full.boot.list``) is outside CI, see the known-issues list.
-Its configuration has a pre-build step (``dv/tb/configs/fullsize_full.pre``) that verilates
-tj_cluster once, at 32 memories and with its bound checkers, as a Verilator library. The bench is
-then built with ``TB_CLUSTER_LIB`` defined and places the library's wrapper (tj_cluster_lib) at
-every cluster position, and the cover points bound inside the cluster are left out of that build.
+At full size (fullsize_full), boot_accept at two link stages runs in CI from
+``fullsize_full.list``. Its other stage counts and boot_reset are in ``fullsize_full.boot.list``,
+which runs outside CI (see the known-issues list). The configuration has a pre-build step
+(``dv/tb/configs/fullsize_full.pre``) that verilates tj_cluster once, at 32 memories and with its
+bound checkers, as a Verilator library. The bench is then built with ``TB_CLUSTER_LIB`` defined and
+places the library's wrapper (tj_cluster_lib) at every cluster position, and the cover points bound
+inside the cluster are left out of that build. The bench is built without coverage, so make
+coverage counts none of its lines or points.
 
 Rules that other checks rest on
 -------------------------------

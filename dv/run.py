@@ -29,6 +29,9 @@ VERILATOR_FLAGS = [
 ]
 # the exclusions of dv/tb/coverage.vlt carry their reasons
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/tb/coverage.vlt"]
+# The full-size bench builds without coverage, because the counters of its 1,024 collar instances
+# make its C++ about a fifth larger, and its one boot test also runs on the small configuration.
+UNCOVERED = {"top_fullsize_full"}
 TEST_TIMEOUT = 900
 BUILD_TIMEOUT = 3600
 COVERAGE_MIN = 90.0
@@ -393,15 +396,15 @@ def main():
 
     # A build queues its bench's tests and mutants before it returns, so they are known once it is done.
     def build_and_queue(granted, name, files, top, extra, tests):
-        bench, ok, secs = compile_bench(build, name, files, top, extra, granted,
-                                        args.coverage or args.coverage_build)
+        covered = (args.coverage or args.coverage_build) and name not in UNCOVERED
+        bench, ok, secs = compile_bench(build, name, files, top, extra, granted, covered)
         print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
         with lock:
             queue_mutants(name)
             for test in tests:
                 if ok:
                     test_jobs[(name, test[0])] = pool.submit(PRIORITY_TEST, run_test, build, name, test, args.timeout,
-                                                              args.coverage)
+                                                              covered)
                 else:
                     test_jobs[(name, test[0])] = done_future((f"{name}/{test[0]}", False, 0.0,
                                                               build / name / "compile.log"))

@@ -403,8 +403,8 @@ class test_boot_accept extends tb_fuse_test;
 
     boot(done, 4 * BOOT_LIMIT, 4, 1);
     if (!done) return;
-    $display("[%0d] boot_accept: %0d clusters of %0d memories, %0d records, stages %0d/%0d: repair_done at %0d cycles",
-             cycle, N_CLUSTERS, N_MEMS, store.valid_records(), dn, up, boot_cycles);
+    $display("[%0d] boot_accept: %0d clusters of %0d memories, %0d records, stages %0d/%0d: repair_done at %0d cycles, limit %0d",
+             cycle, N_CLUSTERS, N_MEMS, store.valid_records(), dn, up, boot_cycles, BOOT_LIMIT);
     $display("[%0d] boot_accept: model budget %s", cycle, store.budget_text(2 * (dn + up) + 4));
     env.check(boot_cycles <= BOOT_LIMIT, $sformatf("repair_done after %0d cycles, limit %0d", boot_cycles, BOOT_LIMIT));
     env.check(boot_cycles >= store.shift_cycles(),
