@@ -34,23 +34,65 @@ Checks not in CI yet
   longer holds the text written next to its exclusion, but an edit inside
   a range that leaves both ends in place is not caught.
 - **Full-size configuration.** The 32 x 32 build with every option
-  (fullsize_full) now builds and passes its boot list, but not in CI time,
-  so ``fullsize_full.boot.list`` runs outside CI. Its pre-build step
-  verilates tj_cluster once, at 32 memories and with its bound checkers,
-  as a Verilator library (about 60 s), and the bench links that one model
-  at all 32 positions. The bench wrote 224 MB of C++, most of it the 32
-  tj_collar variants (one per memory index), their bound checkers and the
-  top-level scheduling of 1,024 memories. The memory index is now a port
-  (mem_index_i), so collars of one geometry share one model, and the
-  figures below were measured before that change. On a loaded
-  machine with two threads the build took 1,071 s, about 27 CPU minutes,
-  with a peak of 1.7 GB. The simulation runs at about 90 cycles a second,
-  four fifths of it in the bench rather than in the clusters, so
-  boot_accept takes about 100 s and boot_reset 530 to 610 s. A CI list
-  of boot_accept at 0, 2 and 4 stages and boot_reset at 2 would cost about
-  42 CPU minutes, more than CI can take, so it runs as make boot-full.
-  The min build at full size (fullsize) still places tj_cluster inline and
-  has no list.
+  (fullsize_full) runs boot_accept at two link stages in CI
+  (``fullsize_full.list``). boot_accept at 0 and 4 stages and boot_reset
+  at 0, 2 and 4 stages stay in ``fullsize_full.boot.list`` and run only in
+  make boot-full, because boot_reset takes 530 to 610 s. The pre-build
+  step verilates tj_cluster once, at 32 memories and with its bound
+  checkers, as a Verilator library (44 to 80 s with two threads in our runs), and the
+  bench links that one model at all 32 positions. The bench is built
+  without coverage, so its counters do not enlarge the build.
+
+  We measured the bench's build and its boot_accept_s2 run with two
+  threads from a cold compiler cache, before and after the memory index of
+  tj_collar became a port (mem_index_i). CPU time is GNU time's user and
+  system time for the pre-build step, verilation and C++ compile. The
+  machine was loaded with other jobs, so the wall times are long.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 22 14 22 14 12 10 10
+
+     * - Commit
+       - Coverage
+       - C++ written
+       - Build CPU
+       - Build wall
+       - Peak
+       - Test run
+     * - 8e6a025 (MEM_INDEX)
+       - on
+       - 280 MB, 1,036 files
+       - 26.0 min
+       - 1,411 s
+       - 1.9 GB
+       - 133 s
+     * - 4b4a4ed (mem_index_i)
+       - off
+       - 222 MB, 713 files
+       - 24.8 min
+       - 1,272 s
+       - 1.8 GB
+       - 99 s
+     * - 4b4a4ed (mem_index_i)
+       - on
+       - 265 MB, 958 files
+       - not measured
+       - not measured
+       - not measured
+       - not run
+
+  The build with coverage after the change was stopped after verilation.
+  Without coverage the bench wrote 224 MB before the change, so the port
+  saved almost nothing. The bench now has five collar geometries where it
+  had 32 variants, but Verilator 5.052 still writes the scheduling code of
+  every collar and every collar checker once per instance, under the
+  instance's name, for all 1,024 memories. The simulation runs at about
+  90 cycles a second, four fifths of it in the bench rather than in the
+  clusters. A cheaper bench needs the collars out of the top-level model,
+  for example inside the cluster library, which we have not tried. The
+  min build at full size (fullsize) still places tj_cluster inline and has
+  no list.
 - **Cluster as a hierarchical block.** Verilating tj_cluster once as a
   Verilator hierarchical block (hier_block) would make the cost one cluster.
   With Verilator 5.052 it does not work yet:
@@ -71,11 +113,12 @@ Checks not in CI yet
     found why. A small case with a parameterized block, a parameter from a
     package, a bind and -finline does use its block.
 
-- **Boot time at 1,024 memories.** Measured at the top level, outside CI
-  (make boot-full).
+- **Boot time at 1,024 memories.** Measured at the top level.
   boot_accept with 150 records in four passes gives repair-done 1,931,
   1,948 and 1,905 cycles after reset release at 0, 2 and 4 link stages
-  (seeds 41, 42 and 43), against the 6,000 required. Every repair port,
+  (seeds 41, 42 and 43), against the 6,000 required. The two-stage case
+  runs in CI and gave 1,948 cycles again at 8e6a025 and at 4b4a4ed. The
+  0 and 4 stage figures come from an earlier make boot-full run. Every repair port,
   and the chain read-back of clusters 0 and 31, equals the model's merge
   of the valid passes. The test's argument counts spares, and spares of
   one memory in one pass share a record, so the list asks for 154 spares
@@ -167,9 +210,23 @@ Targets missed
   ten times slower. Since the chain proof grew to a 20-bit chain, its cover
   job takes about 7 minutes of one core instead of 40 s, which the
   figures above do not include.
-- **Full-size configuration in CI.** Not met, see above. With the cluster
-  built once as a library, the 32 x 32 build and its boot tests still cost
-  about 42 CPU minutes.
+
+  The mixes now run in the default build only. The min-build mix benches
+  have left CI, and their random_chips seeds run on mix_a_full, mix_b_full
+  and mix_c_full instead, so every test that ran before still runs in one
+  build. Built with coverage from a cold cache at 4b4a4ed, the three
+  min-build benches took 21.4 CPU minutes (6.2, 7.3 and 7.9, verilation
+  and C++ compile, link not counted) and their six tests took 84 s. The
+  three moved random_chips tests take 87 s in the default build, where
+  each chip also programs a fuse pass and reboots. Line and branch
+  coverage and the cover points of the CI lists come out the same with and
+  without the min-build mixes (see the README). boot_accept at full size
+  adds about 25 CPU minutes of build and 2 of test (see the full-size
+  configuration above). From the 70-minute estimate above, with the longer
+  chain cover job, we estimate about 78 minutes for make ci on two cores,
+  so the 60-minute target is still missed. On eight cores the full-size
+  build gets one thread for about 25 minutes, so it sets the length of the
+  run. We have not run make ci with these changes.
 
 Weaknesses found by reasoning
 -----------------------------

@@ -100,7 +100,7 @@ make formal   # SymbiYosys proofs of dv/formal/ (doc/formal.rst)
 make mutants  # the mutant table, each row against its test
 make model    # Murphi model of the hub-cluster link (outside CI)
 make accept   # 2,000 seeded chips against the model and the solver (outside CI)
-make boot-full # boot tests on 32 clusters of 32 memories (outside CI)
+make boot-full # full-size boot tests beyond the one in make test (outside CI)
 make synth    # tj_collar, tj_cluster and tj_top through synthesis and timing (outside CI)
 make netlist-test # one_cluster on the synthesized tj_top and tj_cluster netlists (outside CI)
 make netlist-x    # the same netlists reset from X in Icarus, every control output known (outside CI)
@@ -108,7 +108,10 @@ make netlist-x    # the same netlists reset from X in Icarus, every control outp
 
 CI runs `bash .ci/run`, which installs what is missing and calls `make ci`
 (lint, elaboration, formal, the tests with the coverage check, and mutants). Results are written under `build/`,
-and the last line of a run counts passes and failures. Tests listed in
+and the last line of a run counts passes and failures. The three memory
+mixes run in the default build only. The full-size build (32 clusters of 32
+memories, every option on) runs boot_accept at two link stages, and it is
+built without coverage. Tests listed in
 `dv/tests/cases/known_failures.list` are expected to fail and are also listed
 in `doc/known_issues.rst`.
 
@@ -139,10 +142,10 @@ result. Test time is measured with two link stages in each direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,340 against 5,120 cycles) | `make test` (test_time) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,499 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,293 against 68,438 cycles) | `make test` (test_time) |
-| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 1,948 cycles at the top level (1,931 and 1,905 at 0 and 4 stages); 2,881 and 2,889 cycles in the loader's unit testbench | `make boot-full` (outside CI), `make test` (unit_boot budget_1, budget_2) |
+| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 1,948 cycles at the top level (1,931 and 1,905 at 0 and 4 stages); 2,881 and 2,889 cycles in the loader's unit testbench | `make test` (fullsize_full boot_accept_s2, unit_boot budget_1, budget_2), `make boot-full` (0 and 4 stages, outside CI) |
 | Boot staging | at most 4 kbit | 2,787 bits of fuse data at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
-| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.4% of lines (4,445 of 4,473), 98.2% of branches (1,859 of 1,893) | `make coverage` |
+| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.4% of lines (4,446 of 4,473), 98.3% of branches (1,860 of 1,893) | `make coverage` |
 | Test plan cover points | every point hit | 149 of 149 | `make coverage` |
 | Formal proofs | every property proved | every task passes, some of them bounded (see the known issues) | `make formal` |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
@@ -153,5 +156,5 @@ result. Test time is measured with two link stages in each direction.
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
-| CI time on eight cores | at most 15 minutes, about 30 with coverage, formal and mutants | 27 min 33 s for the whole run with a synthesis job on two of the cores (15-minute aim not met) | `.ci/run` |
-| CI time on two cores | at most 60 minutes | 79 min 54 s for an earlier commit on a loaded machine, about 70 minutes estimated now (not met, see the known issues) | `.ci/run` |
+| CI time on eight cores | at most 15 minutes, about 30 with coverage, formal and mutants | 27 min 33 s for the whole run with a synthesis job on two of the cores, before the mix and full-size changes (15-minute aim not met) | `.ci/run` |
+| CI time on two cores | at most 60 minutes | 79 min 54 s for an earlier commit on a loaded machine, about 78 minutes estimated with the full-size boot test in CI (not met, see the known issues) | `.ci/run` |
