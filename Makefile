@@ -28,7 +28,7 @@ COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,1
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) all lint elab test coverage mutants ci clean model synth-bira synth-sched accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
+.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) pnr all lint elab test coverage mutants ci clean model synth-bira synth-sched accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
@@ -149,6 +149,19 @@ SYNTH_top := tj_top rtl/tj_full.f "N_CLUSTERS 32 N_MEMS 32"
 synth: $(addprefix synth-,$(SYNTH_BLOCKS))
 $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 	bash syn/block/run.sh $(SYNTH_$*) $(abspath $(BUILD))/syn/$*
+
+# LAYOUT (outside CI)
+# Each block through the stock flow to routing at both corners, from the same config and SDC as synthesis.
+# tj_cluster and tj_top pass 40,000 cells at full size, so they are laid out smaller or unit by unit.
+PNR_BLOCKS := collar bira top
+PNR_collar := tj_collar rtl/tj_collar.f "ADDR_BITS 13 WIDTH 144 LATENCY 3 SPARE_ROWS 4 SPARE_COLS 2 COL_BITS 4"
+PNR_bira := tj_bira_syn syn/bira/tj_bira_syn.f ""
+PNR_top := tj_top rtl/tj_full.f "N_CLUSTERS 2 N_MEMS 4 HAS_TAP 1 HAS_FUSE 1 HAS_DIAG 1"
+.PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$*
 
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner
 synth-bira:

@@ -1,23 +1,21 @@
 set clk_period 2500
 set tck_period 20000
 
+# CLOCKS
 create_clock -name clk -period $clk_period [get_ports clk]
-if {[llength [get_ports -quiet tck]]} {
+set has_tck [llength [get_ports -quiet tck]]
+if {$has_tck} {
   create_clock -name tck -period $tck_period [get_ports tck]
-  # The two clocks meet only through the handshake wrappers, whose data is held stable.
-  set_clock_groups -asynchronous -group clk -group tck
 }
 
-# Every port but the clocks and resets gets a maximum and a minimum delay. Link
-# ports have their register at the port, so they take the same budget as
-# other inputs and outputs.
-set resets [get_ports -quiet {rst_n trst_n}]
+# PORTS
+# Every port but the clocks has a maximum and a minimum delay, the resets
+# included. Link ports have their register at the port, so they take the same
+# budget as other inputs and outputs.
 set clk_inputs {}
 set tck_inputs {}
 foreach port [all_inputs -no_clocks] {
-  set name [get_full_name $port]
-  if {$name in {rst_n trst_n}} { continue }
-  if {$name in {tms tdi}} { lappend tck_inputs $port } else { lappend clk_inputs $port }
+  if {[get_full_name $port] in {tms tdi trst_n}} { lappend tck_inputs $port } else { lappend clk_inputs $port }
 }
 set clk_outputs {}
 set tck_outputs {}
@@ -32,12 +30,32 @@ set_output_delay -min [expr {$clk_period * 0.05}] -clock clk $clk_outputs
 if {[llength $tck_inputs]} {
   set_input_delay -max [expr {$tck_period * 0.2}] -clock tck $tck_inputs
   set_input_delay -min [expr {$tck_period * 0.05}] -clock tck $tck_inputs
+}
+if {[llength $tck_outputs]} {
   # tdo leaves on the falling edge of tck
   set_output_delay -max [expr {$tck_period * 0.2}] -clock tck -clock_fall $tck_outputs
   set_output_delay -min [expr {$tck_period * 0.05}] -clock tck -clock_fall $tck_outputs
 }
 
-# Resets are buffered only at placement, so they are left out of timing before then.
-if {[llength $resets]} {
-  set_false_path -from $resets
+# CLOCK CROSSINGS
+# clk and tck are asynchronous and meet only in tj_handshake and tj_sync2, where
+# the data is held stable until the request has passed two synchronizer flops.
+# The crossing paths are bounded to one clk period, without the clock tree
+# latency because the launch and capture edges are unrelated, and have no hold
+# check for the same reason.
+if {$has_tck} {
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck] $clk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk] $clk_period
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+}
+
+# RESETS BEFORE PLACEMENT
+# The reset nets are buffered only at placement, so the timing run after
+# synthesis (TJ_STAGE=synth) leaves the reset ports out. Layout times them.
+if {[info exists ::env(TJ_STAGE)] && $::env(TJ_STAGE) eq "synth"} {
+  set resets [get_ports -quiet {rst_n trst_n}]
+  if {[llength $resets]} {
+    set_false_path -from $resets
+  }
 }

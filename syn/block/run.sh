@@ -21,6 +21,6 @@ awk '/=== design hierarchy ===/ { in_table = 1 }
      END { print "cells " cells " area " area }' \
   "$work/reports/asap7/$block/base/synth_stat.txt" | tee "$work/summary.txt"
 # The ASAP7 SIMPLE library raises warning 1212 on every output-port timing group.
-NETLIST="$netlist" SDC="$here/constraint.sdc" sta -no_init -exit "$here/sta.tcl" 2>&1 |
+TJ_STAGE=synth NETLIST="$netlist" SDC="$here/constraint.sdc" sta -no_init -exit "$here/sta.tcl" 2>&1 |
   grep -v "Warning 1212" > "$work/sta.log"
 grep -E "^(tns|wns|worst slack)" "$work/sta.log" | tee -a "$work/summary.txt"

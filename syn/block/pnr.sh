@@ -1,0 +1,20 @@
+#!/usr/bin/env bash
+# Usage: pnr.sh BLOCK FILE_LIST 'PARAM VALUE ...' WORK_DIR
+set -euo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+block=$1
+files=$2
+params=$3
+work=$(mkdir -p "$4" && cd "$4" && pwd)
+export TMPDIR=/tmp TJ_BLOCK=$block TJ_FILES=$files TJ_PARAMS=$params
+
+# the stock flow from synthesis to the final reports, with its log kept beside the results
+start=$(date +%s)
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
+  NUM_CORES="${NUM_CORES:-4}" finish > "$work/flow.log" 2>&1 || {
+  tail -n 30 "$work/flow.log"
+  echo "pnr $block: flow failed, see $work/flow.log"
+  exit 1
+}
+echo "pnr $block: $(( ($(date +%s) - start) / 60 )) min, commit $(git -C "$here" describe --always --dirty)" | tee "$work/summary.txt"
