@@ -17,7 +17,7 @@ netlist="$work/results/asap7/$block/base/1_2_yosys.v"
 # module's own count when the block has no submodules
 awk '/=== design hierarchy ===/ { in_table = 1 }
      in_table && !found && /^ +[0-9]+ +[0-9.E+]+ +[A-Za-z_]/ { cells = $1; area = $2; found = 1 }
-     !in_table && /^ +[0-9]+ +[0-9.]+ cells$/ { cells = $1; area = $2 }
+     !in_table && /^ +[0-9]+ +[0-9.E+]+ cells$/ { cells = $1; area = $2 }
      END { print "cells " cells " area " area }' \
   "$work/reports/asap7/$block/base/synth_stat.txt" | tee "$work/summary.txt"
 # The ASAP7 SIMPLE library raises warning 1212 on every output-port timing group.
