@@ -154,7 +154,7 @@ $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 # Each block through the stock flow to routing at both corners, from the same config and SDC as synthesis.
 # tj_cluster always holds four analyzers of about 22,000 cells each, and the parts of tj_top that do not
 # scale with its size pass 40,000 cells, so both are laid out unit by unit.
-PNR_BLOCKS := collar bira sequencer cluster_link cluster_diag cluster_rx rchain pipe diag sched_cmp sched_scan
+PNR_BLOCKS := collar bira sequencer cluster_link cluster_diag cluster_rx rchain pipe diag tap sched_cmp sched_scan
 PNR_collar := tj_collar rtl/tj_collar.f "ADDR_BITS 13 WIDTH 144 LATENCY 3 SPARE_ROWS 4 SPARE_COLS 2 COL_BITS 4"
 PNR_bira := tj_bira_syn syn/bira/tj_bira_syn.f ""
 PNR_sequencer := tj_seq_march_syn syn/cluster/tj_seq_march_syn.f ""
@@ -164,6 +164,7 @@ PNR_cluster_rx := tj_cluster_rx rtl/tj_min.f ""
 PNR_rchain := tj_rchain rtl/tj_min.f ""
 PNR_pipe := tj_link_pipe rtl/tj_min.f "STAGES 4"
 PNR_diag := tj_diag_syn syn/hub/tj_diag_syn.f "N_CLUSTERS 2"
+PNR_tap := tj_tap_syn syn/hub/tj_tap_syn.f "N_CLUSTERS 2"
 PNR_sched_cmp := tj_sched_cmp rtl/tj_min.f ""
 PNR_sched_scan := tj_sched_scan rtl/tj_min.f "N_CLUSTERS 2 N_MEMS 4"
 .PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
