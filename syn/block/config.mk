@@ -37,6 +37,10 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
+# TIMING REPAIR
+export PRE_CTS_TCL = $(TJ_ROOT)/syn/block/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TJ_ROOT)/syn/block/hold_buffers.tcl
+
 # REPORTS
 # routing and setup and hold at each corner, read by syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(TJ_ROOT)/syn/block/final.tcl
