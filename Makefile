@@ -152,11 +152,14 @@ $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 
 # LAYOUT (outside CI)
 # Each block through the stock flow to routing at both corners, from the same config and SDC as synthesis.
-# tj_cluster always holds four analyzers of about 22,000 cells each, and the parts of tj_top that do not
-# scale with its size pass 40,000 cells, so both are laid out unit by unit.
-PNR_BLOCKS := collar bira sequencer cluster_link cluster_diag cluster_rx rchain pipe diag tap sched_cmp sched_scan
+# The parts of tj_top that do not scale with its size pass 40,000 cells, so the hub is laid out unit by unit.
+PNR_BLOCKS := collar bira cluster sequencer cluster_link cluster_diag cluster_rx rchain pipe diag tap sched_cmp sched_scan
 PNR_collar := tj_collar rtl/tj_collar.f "ADDR_BITS 13 WIDTH 144 LATENCY 3 SPARE_ROWS 4 SPARE_COLS 2 COL_BITS 4"
 PNR_bira := tj_bira_syn syn/bira/tj_bira_syn.f ""
+# tj_cluster at two memories, with its four analyzers placed as macros of the tj_bira layout, and its
+# other units also laid out alone
+PNR_cluster := tj_cluster syn/cluster/tj_cluster_macro.f "N_MEMS 2"
+PNR_MACRO_cluster := bira
 PNR_sequencer := tj_seq_march_syn syn/cluster/tj_seq_march_syn.f ""
 PNR_cluster_link := tj_cluster_link rtl/tj_min.f "N_MEMS 32"
 PNR_cluster_diag := tj_cluster_diag rtl/tj_min.f ""
@@ -171,7 +174,8 @@ PNR_sched_scan := tj_sched_scan rtl/tj_min.f "N_CLUSTERS 2 N_MEMS 4"
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
-	bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$*
+	bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$* $(addprefix $(abspath $(BUILD))/pnr/,$(PNR_MACRO_$*))
+pnr-cluster: pnr-bira
 
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner
 synth-bira:

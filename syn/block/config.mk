@@ -25,12 +25,19 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export MACRO_PLACE_HALO = 2 2
 # the fakeram macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
+# A block laid out earlier is placed as a macro through its abstract, a LEF
+# and one Liberty view per corner in TJ_MACRO_DIR.
+ifneq ($(TJ_MACRO),)
+export ADDITIONAL_LEFS += $(TJ_MACRO_DIR)/$(TJ_MACRO).lef
+export ADDITIONAL_LIBS += $(TJ_MACRO_DIR)/$(TJ_MACRO)_WC.lib
+export ADDITIONAL_GDS += $(TJ_MACRO_DIR)/6_final.gds
+endif
 
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(subst _WC.lib,_BC.lib,$(ADDITIONAL_LIBS))
 export ADDER_MAP_FILE :=
 
 # FLOORPLAN AND PLACEMENT

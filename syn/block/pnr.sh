@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: pnr.sh BLOCK FILE_LIST 'PARAM VALUE ...' WORK_DIR
+# Usage: pnr.sh BLOCK FILE_LIST 'PARAM VALUE ...' WORK_DIR [MACRO_WORK_DIR]
 set -euo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -9,12 +9,30 @@ params=$3
 work=$(mkdir -p "$4" && cd "$4" && pwd)
 export TMPDIR=/tmp TJ_BLOCK=$block TJ_FILES=$files TJ_PARAMS=$params
 
-# the stock flow from synthesis to the final reports, with its log kept beside the results
+# a block laid out earlier, placed here as a macro from its abstract
+if [ -n "${5:-}" ]; then
+  macro_results=$(echo "$5"/results/asap7/*/base)
+  export TJ_MACRO_DIR=$macro_results
+  TJ_MACRO=$(basename "$(dirname "$macro_results")")
+  export TJ_MACRO
+  for corner in WC BC; do
+    [ -f "$TJ_MACRO_DIR/${TJ_MACRO}_$corner.lib" ] || { echo "pnr $block: no $corner abstract of $TJ_MACRO in $5"; exit 1; }
+  done
+fi
+
+# the stock flow from synthesis to the final reports and the abstract, with its log kept beside the results
 start=$(date +%s)
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
-  NUM_CORES="${NUM_CORES:-4}" finish > "$work/flow.log" 2>&1 || {
+  NUM_CORES="${NUM_CORES:-4}" finish generate_abstract > "$work/flow.log" 2>&1 || {
   tail -n 30 "$work/flow.log"
   echo "pnr $block: flow failed, see $work/flow.log"
   exit 1
 }
+
+# Each corner's view keeps its own library name, because OpenSTA takes a second
+# library of the same name as the first one.
+results="$work/results/asap7/$block/base"
+for corner in WC BC; do
+  sed -i "1s/^library ($block) {/library (${block}_$corner) {/" "$results/${block}_$corner.lib"
+done
 echo "pnr $block: $(( ($(date +%s) - start) / 60 )) min, commit $(git -C "$here" describe --always --dirty)" | tee "$work/summary.txt"
