@@ -22,6 +22,7 @@ fi
 
 # the stock flow from synthesis to the final reports and the abstract, with its log kept beside the results
 start=$(date +%s)
+commit=$(git -C "$here" describe --always --dirty)
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
   NUM_CORES="${NUM_CORES:-4}" finish generate_abstract > "$work/flow.log" 2>&1 || {
   tail -n 30 "$work/flow.log"
@@ -35,4 +36,4 @@ results="$work/results/asap7/$block/base"
 for corner in WC BC; do
   sed -i "1s/^library ($block) {/library (${block}_$corner) {/" "$results/${block}_$corner.lib"
 done
-echo "pnr $block: $(( ($(date +%s) - start) / 60 )) min, commit $(git -C "$here" describe --always --dirty)" | tee "$work/summary.txt"
+echo "pnr $block: $(( ($(date +%s) - start) / 60 )) min, commit $commit" | tee "$work/summary.txt"
