@@ -83,10 +83,28 @@ Checks not in CI yet
   only after a run with a verify pass. The whole 2,000-chip run with that
   test has not been done, and the run without fuses has not been repeated
   since the cluster split.
-- **make pnr.** make synth synthesizes tj_collar at its largest geometry,
-  tj_cluster at 32 memories and tj_top at 32 clusters, and all three meet
-  400 MHz before placement (tj_top takes about an hour, most of it in ABC).
-  make pnr is not written, so no block has been placed and routed.
+- **Layout coverage.** make pnr runs outside CI and has laid out only
+  part of the design. tj_top with every option on has 126,763 cells even
+  at two clusters of four memories, and the parts that do not scale with
+  the size (tj_regs, tj_fuse, tj_boot, tj_tap, tj_diag and the
+  scheduler's comparators) pass the 40,000-cell limit of a block on their
+  own. The hub is therefore laid out unit by unit, and most hub units have
+  interface ports, so each needs a flat shell in ``syn/``. Shells exist
+  for tj_diag and tj_tap. tj_regs, tj_regs_prog, tj_sched, tj_sched_time,
+  tj_fuse, tj_boot, tj_hub_link, tj_hub_chain, tj_hub_chain_mux and the
+  glue of tj_top have not been placed or routed. The full-size figures of
+  tj_cluster, tj_top and tj_sched come from make synth only.
+- **Cluster layout.** make pnr-cluster lays out tj_cluster whole at two
+  memories, with its four analyzers placed as macros of the tj_bira layout.
+  It has not completed a run yet, because the tj_bira layout it needs was
+  still in detailed routing, so the cluster's own logic (lane register,
+  command register, diagnosis push) has not been placed or routed. Its
+  flow reads a stand-in for tj_bira (``syn/cluster/tj_bira_macro.sv``)
+  because yosys-slang cannot keep a module with an interface port as a
+  black box, and the stand-in must be kept in step with the ports of
+  tj_bira and its lane interface. The sequencer block (tj_group_seq and
+  tj_march in one shell) stops at pin placement, because its 2,913 ports
+  do not fit around the die.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check

@@ -99,6 +99,7 @@ make model    # Murphi model of the hub-cluster link (outside CI)
 make accept   # 2,000 seeded chips against the model and the solver (outside CI)
 make boot-full # boot tests on 32 clusters of 32 memories (outside CI)
 make synth    # tj_collar, tj_cluster and tj_top through synthesis and timing (outside CI)
+make pnr      # each block placed and routed at the slow and fast corners (outside CI)
 ```
 
 CI runs `bash .ci/run`, which installs what is missing and calls `make ci`
@@ -123,10 +124,12 @@ options off.
 
 ## Measured results
 
-Figures from the fixed-seed runs of `make test` and from the synthesis
-targets. Timing is taken after synthesis and before placement at the slow
-corner, with the reset excluded, so it is an early figure and not a sign-off
-result. Test time is measured with two link stages in each direction.
+Figures from the fixed-seed runs of `make test`, from the synthesis
+targets and from `make pnr`. Synthesis timing is taken before placement at
+the slow corner, with the reset excluded, so it is an early figure and not a
+sign-off result. The full-size figures of tj_cluster, tj_top and tj_sched
+come from synthesis only. Test time is measured with two link stages in each
+direction.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -145,6 +148,39 @@ result. Test time is measured with two link stages in each direction.
 | tj_cluster at 32 memories | no negative slack | 163,131 cells, +1,288 ps | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 472,917 cells, +718 ps, hold +55 ps | `make synth-top` |
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
-| Layout per unit | routed, no DRC, no negative slack | not run | `make pnr` (not written yet) |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the five blocks routed so far (Layout below); tj_bira and tj_cluster not finished, and most hub units not laid out (see the known issues) | `make pnr` |
 | CI time on eight cores | at most 15 minutes, about 30 with coverage, formal and mutants | 27 min 33 s for the whole run with a synthesis job on two of the cores (15-minute aim not met) | `.ci/run` |
 | CI time on two cores | at most 60 minutes | 79 min 54 s for an earlier commit on a loaded machine, about 70 minutes estimated now (not met, see the known issues) | `.ci/run` |
+
+### Layout
+
+`make pnr` takes each block through the stock OpenROAD flow on ASAP7 with
+the config and SDC of `syn/block/`, which `make synth` also uses. Every
+port has its own minimum and maximum delay, the resets included, clk runs at
+2.5 ns and tck at 20 ns, and every block is timed after routing at the slow
+(WC) and fast (BC) corners. `syn/pnr_report.py` reads the figures from the
+flow's reports. A block must stay under 40,000 cells, so:
+
+- tj_collar is laid out whole at its largest geometry.
+- tj_bira is laid out alone, and tj_cluster at two memories places four
+  copies of it as macros. The cluster's smaller units are also laid out
+  alone.
+- tj_top with every option on has 126,763 cells even at two clusters of
+  four memories, so the hub is laid out unit by unit. The hub units that
+  have not been laid out are listed in the known issues.
+
+Cells are the standard cells after routing, tap cells and buffers
+included. Every figure was measured on the RTL of commit 8e6a025.
+
+| Block | Size | Corner | Cells | Area (um^2) | Utilization | Setup WNS (ps) | Hold WNS (ps) | Router DRC | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | WC | 3,406 | 435 | 47% | +1,345 | +7.7 | 0 | `make pnr` (pnr-collar) |
+| tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | BC | 3,406 | 435 | 47% | +1,411 | +41.9 | 0 | `make pnr` (pnr-collar) |
+| tj_link_pipe | 4 stages | WC | 434 | 81 | 50% | +1,743 | +27.1 | 0 | `make pnr` (pnr-pipe) |
+| tj_link_pipe | 4 stages | BC | 434 | 81 | 50% | +1,883 | +33.6 | 0 | `make pnr` (pnr-pipe) |
+| tj_rchain | as built | WC | 493 | 59 | 45% | +1,736 | +57.0 | 0 | `make pnr` (pnr-rchain) |
+| tj_rchain | as built | BC | 493 | 59 | 45% | +1,877 | +48.1 | 0 | `make pnr` (pnr-rchain) |
+| tj_cluster_rx | as built | WC | 866 | 118 | 48% | +1,739 | +27.0 | 0 | `make pnr` (pnr-cluster_rx) |
+| tj_cluster_rx | as built | BC | 866 | 118 | 48% | +1,881 | +49.2 | 0 | `make pnr` (pnr-cluster_rx) |
+| tj_diag | 2 clusters, 12 fakeram7_256x32 | WC | 5,186 | 4,673 | 42% | +1,471 | +40.4 | 0 | `make pnr` (pnr-diag) |
+| tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | `make pnr` (pnr-diag) |
