@@ -28,7 +28,7 @@ COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,1
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) all lint elab test coverage mutants ci clean model synth-bira synth-sched accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
+.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) pnr all lint elab test coverage mutants ci clean model synth-bira synth-sched accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
@@ -165,6 +165,33 @@ netlist-test: $(BUILD)/netlist/ports.txt
 
 netlist-x: $(BUILD)/netlist/ports.txt
 	$(PYTHON) dv/netlist/netlist.py x --build $(BUILD)
+
+# LAYOUT (outside CI)
+# Each block through the stock flow to routing at both corners, from the same config and SDC as synthesis.
+# The parts of tj_top that do not scale with its size pass 40,000 cells, so the hub is laid out unit by unit.
+PNR_BLOCKS := collar bira cluster sequencer cluster_link cluster_diag cluster_rx rchain pipe diag tap sched_cmp sched_scan
+PNR_collar := tj_collar rtl/tj_collar.f "ADDR_BITS 13 WIDTH 144 LATENCY 3 SPARE_ROWS 4 SPARE_COLS 2 COL_BITS 4"
+PNR_bira := tj_bira_syn syn/bira/tj_bira_syn.f ""
+# tj_cluster at two memories, with its four analyzers placed as macros of the tj_bira layout, and its
+# other units also laid out alone
+PNR_cluster := tj_cluster syn/cluster/tj_cluster_macro.f "N_MEMS 2"
+PNR_MACRO_cluster := bira
+PNR_sequencer := tj_seq_march_syn syn/cluster/tj_seq_march_syn.f ""
+PNR_cluster_link := tj_cluster_link rtl/tj_min.f "N_MEMS 32"
+PNR_cluster_diag := tj_cluster_diag rtl/tj_min.f ""
+PNR_cluster_rx := tj_cluster_rx rtl/tj_min.f ""
+PNR_rchain := tj_rchain rtl/tj_min.f ""
+PNR_pipe := tj_link_pipe rtl/tj_min.f "STAGES 4"
+PNR_diag := tj_diag_syn syn/hub/tj_diag_syn.f "N_CLUSTERS 2"
+PNR_tap := tj_tap_syn syn/hub/tj_tap_syn.f "N_CLUSTERS 2"
+PNR_sched_cmp := tj_sched_cmp rtl/tj_min.f ""
+PNR_sched_scan := tj_sched_scan rtl/tj_min.f "N_CLUSTERS 2 N_MEMS 4"
+.PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$* $(addprefix $(abspath $(BUILD))/pnr/,$(PNR_MACRO_$*))
+pnr-cluster: pnr-bira
 
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner
 synth-bira:
