@@ -1,2 +1,0 @@
-- 07:52 UTC: tj_top (132,383 cells, 12 fakeram7_256x32) and tj_cluster (130,862 cells) synthesized in about 15 minutes each, in parallel. Icarus reset check: PASS, no X on any control output in 8 reset cycles and 1,000 cycles after release (links came up, boot read the blank fuses, repair_done at cycle 380). Negative controls run by hand (no reset, sample before the first edge) report 349 and 319 failing bits, so the check can fail.
-- 07:58 UTC: netlist bench (Verilator, one_cluster_s4) building.
