@@ -242,9 +242,15 @@ Targets missed
   adds about 25 CPU minutes of build and 2 of test (see the full-size
   configuration above). From the 70-minute estimate above, with the longer
   chain cover job, we estimate about 78 minutes for make ci on two cores,
-  so the 60-minute target is still missed. On eight cores the full-size
-  build gets one thread for about 25 minutes, so it sets the length of the
-  run. We have not run make ci with these changes.
+  inside the 90-minute limit but with little margin, and we have not
+  measured it.
+
+  A clean-clone ``.ci/run`` of 389eb7a (empty HOME, cold compiler cache)
+  passed in 38 minutes 16 seconds on eight cores while layout jobs held two
+  to four of them, against the aim of about 30. The full-size bench set the
+  length: its build took 2,130 s of the run, and its boot test 143 s. The
+  handshake proofs took 25 to 241 s each on that run, much less than on the
+  loaded machine where they were first timed.
 
 Weaknesses found by reasoning
 -----------------------------
