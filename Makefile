@@ -176,6 +176,7 @@ PNR_bira := tj_bira_syn syn/bira/tj_bira_syn.f ""
 # other units also laid out alone
 PNR_cluster := tj_cluster syn/cluster/tj_cluster_macro.f "N_MEMS 2"
 PNR_MACRO_cluster := bira
+PNR_AS_MACRO := bira
 PNR_sequencer := tj_seq_march_syn syn/cluster/tj_seq_march_syn.f ""
 PNR_cluster_link := tj_cluster_link rtl/tj_min.f "N_MEMS 32"
 PNR_cluster_diag := tj_cluster_diag rtl/tj_min.f ""
@@ -190,7 +191,8 @@ PNR_sched_scan := tj_sched_scan rtl/tj_min.f "N_CLUSTERS 2 N_MEMS 4"
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
-	bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$* $(addprefix $(abspath $(BUILD))/pnr/,$(PNR_MACRO_$*))
+	TJ_AS_MACRO=$(if $(filter $*,$(PNR_AS_MACRO)),1,0) \
+	  bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$* $(addprefix $(abspath $(BUILD))/pnr/,$(PNR_MACRO_$*))
 pnr-cluster: pnr-bira
 
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner

@@ -31,6 +31,13 @@ ifneq ($(TJ_MACRO),)
 export ADDITIONAL_LEFS += $(TJ_MACRO_DIR)/$(TJ_MACRO).lef
 export ADDITIONAL_LIBS += $(TJ_MACRO_DIR)/$(TJ_MACRO)_WC.lib
 export ADDITIONAL_GDS += $(TJ_MACRO_DIR)/6_final.gds
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
+# A block that will be placed as a macro routes only up to M5 inside its own
+# M4/M5 ring, so the parent can run its M6 straps over it and connect there.
+ifeq ($(TJ_AS_MACRO),1)
+export MAX_ROUTING_LAYER = M5
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 endif
 
 # CORNERS
