@@ -179,15 +179,19 @@ Checks not in CI yet
   tj_cluster, tj_top and tj_sched come from make synth only.
 - **Cluster layout.** make pnr-cluster lays out tj_cluster whole at two
   memories, with its four analyzers placed as macros of the tj_bira layout.
-  It has not completed a run yet, because the tj_bira layout it needs was
-  still in detailed routing, so the cluster's own logic (lane register,
-  command register, diagnosis push) has not been placed or routed. Its
-  flow reads a stand-in for tj_bira (``syn/cluster/tj_bira_macro.sv``)
-  because yosys-slang cannot keep a module with an interface port as a
-  black box, and the stand-in must be kept in step with the ports of
-  tj_bira and its lane interface. The sequencer block (tj_group_seq and
-  tj_march in one shell) stops at pin placement, because its 2,913 ports
-  do not fit around the die.
+  It has not completed a run, so the cluster's own logic (lane register,
+  command register, diagnosis push) has not been placed or routed. The
+  first run stopped at power grid generation (PDN-0006), because the
+  tj_bira layout then routed up to M7 and had its power pins on M6, which
+  left the cluster's grid no way to reach them. tj_bira is now laid out
+  up to M5 under its own power ring, and the cluster straps M6 over it.
+  The tj_bira figures in the README are from the earlier run up to M7.
+  The cluster's flow reads a stand-in for tj_bira
+  (``syn/cluster/tj_bira_macro.sv``) because yosys-slang cannot keep a
+  module with an interface port as a black box, and the stand-in must be
+  kept in step with the ports of tj_bira and its lane interface. The
+  sequencer block (tj_group_seq and tj_march in one shell) stops at pin
+  placement, because its 2,913 ports do not fit around the die.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check

@@ -158,7 +158,7 @@ direction.
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the five blocks routed so far (Layout below); tj_bira and tj_cluster not finished, and most hub units not laid out (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the six blocks routed so far (Layout below); tj_cluster, tj_tap and the scheduler units not finished, and most hub units not laid out (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 38 min 16 s for a clean clone of 389eb7a with layout jobs on two to four of the cores; the full-size bench build alone took 35 min 30 s (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | not measured since the full-size boot test joined CI; about 78 minutes estimated from CPU times (see the known issues) | `.ci/run` |
 
@@ -173,24 +173,27 @@ flow's reports. A block must stay under 40,000 cells, so:
 
 - tj_collar is laid out whole at its largest geometry.
 - tj_bira is laid out alone, and tj_cluster at two memories places four
-  copies of it as macros. The cluster's smaller units are also laid out
-  alone.
+  copies of it as macros. A block that is used as a macro routes only up
+  to M5 under its own power ring. The cluster's smaller units are also
+  laid out alone.
 - tj_top with every option on has 126,763 cells even at two clusters of
   four memories, so the hub is laid out unit by unit. The hub units that
   have not been laid out are listed in the known issues.
 
 Cells are the standard cells after routing, tap cells and buffers
-included. Every figure was measured on the RTL of commit 8e6a025.
+included. The commit column names the RTL each figure was measured on.
 
-| Block | Size | Corner | Cells | Area (um^2) | Utilization | Setup WNS (ps) | Hold WNS (ps) | Router DRC | Measured by |
-|---|---|---|---|---|---|---|---|---|---|
-| tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | WC | 3,406 | 435 | 47% | +1,345 | +7.7 | 0 | `make pnr` (pnr-collar) |
-| tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | BC | 3,406 | 435 | 47% | +1,411 | +41.9 | 0 | `make pnr` (pnr-collar) |
-| tj_link_pipe | 4 stages | WC | 434 | 81 | 50% | +1,743 | +27.1 | 0 | `make pnr` (pnr-pipe) |
-| tj_link_pipe | 4 stages | BC | 434 | 81 | 50% | +1,883 | +33.6 | 0 | `make pnr` (pnr-pipe) |
-| tj_rchain | as built | WC | 493 | 59 | 45% | +1,736 | +57.0 | 0 | `make pnr` (pnr-rchain) |
-| tj_rchain | as built | BC | 493 | 59 | 45% | +1,877 | +48.1 | 0 | `make pnr` (pnr-rchain) |
-| tj_cluster_rx | as built | WC | 866 | 118 | 48% | +1,739 | +27.0 | 0 | `make pnr` (pnr-cluster_rx) |
-| tj_cluster_rx | as built | BC | 866 | 118 | 48% | +1,881 | +49.2 | 0 | `make pnr` (pnr-cluster_rx) |
-| tj_diag | 2 clusters, 12 fakeram7_256x32 | WC | 5,186 | 4,673 | 42% | +1,471 | +40.4 | 0 | `make pnr` (pnr-diag) |
-| tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | `make pnr` (pnr-diag) |
+| Block | Size | Corner | Cells | Area (um^2) | Utilization | Setup WNS (ps) | Hold WNS (ps) | Router DRC | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | WC | 3,369 | 434 | 47% | +1,343 | +31.2 | 0 | 389eb7a | `make pnr` (pnr-collar) |
+| tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | BC | 3,369 | 434 | 47% | +1,412 | +44.0 | 0 | 389eb7a | `make pnr` (pnr-collar) |
+| tj_bira | alone, routed up to M7 | WC | 22,449 | 2,816 | 41% | +839 | +42.4 | 0 | 8e6a025 | `make pnr` (pnr-bira) |
+| tj_bira | alone, routed up to M7 | BC | 22,449 | 2,816 | 41% | +1,498 | +47.5 | 0 | 8e6a025 | `make pnr` (pnr-bira) |
+| tj_rchain | as built | WC | 732 | 87 | 44% | +1,673 | +64.1 | 0 | 389eb7a | `make pnr` (pnr-rchain) |
+| tj_rchain | as built | BC | 732 | 87 | 44% | +1,856 | +48.5 | 0 | 389eb7a | `make pnr` (pnr-rchain) |
+| tj_link_pipe | 4 stages | WC | 434 | 81 | 50% | +1,743 | +27.1 | 0 | 8e6a025 | `make pnr` (pnr-pipe) |
+| tj_link_pipe | 4 stages | BC | 434 | 81 | 50% | +1,883 | +33.6 | 0 | 8e6a025 | `make pnr` (pnr-pipe) |
+| tj_cluster_rx | as built | WC | 866 | 118 | 48% | +1,739 | +27.0 | 0 | 8e6a025 | `make pnr` (pnr-cluster_rx) |
+| tj_cluster_rx | as built | BC | 866 | 118 | 48% | +1,881 | +49.2 | 0 | 8e6a025 | `make pnr` (pnr-cluster_rx) |
+| tj_diag | 2 clusters, 12 fakeram7_256x32 | WC | 5,186 | 4,673 | 42% | +1,471 | +40.4 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
+| tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
