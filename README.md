@@ -158,7 +158,7 @@ direction.
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the six blocks routed so far (Layout below); tj_cluster, tj_tap and the scheduler units not finished, and most hub units not laid out (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the seven blocks routed so far (Layout below); tj_cluster and the scheduler units not finished, and most hub units not laid out (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 38 min 16 s for a clean clone of 389eb7a with layout jobs on two to four of the cores; the full-size bench build alone took 35 min 30 s (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | not measured since the full-size boot test joined CI; about 78 minutes estimated from CPU times (see the known issues) | `.ci/run` |
 
@@ -177,8 +177,9 @@ flow's reports. A block must stay under 40,000 cells, so:
   to M5 under its own power ring. The cluster's smaller units are also
   laid out alone.
 - tj_top with every option on has 126,763 cells even at two clusters of
-  four memories, so the hub is laid out unit by unit. The hub units that
-  have not been laid out are listed in the known issues.
+  four memories, so the hub is laid out unit by unit. tj_tap holds both
+  clock crossings, which the SDC bounds to one clk period. The hub units
+  that have not been laid out are listed in the known issues.
 
 Cells are the standard cells after routing, tap cells and buffers
 included. The commit column names the RTL each figure was measured on.
@@ -197,3 +198,5 @@ included. The commit column names the RTL each figure was measured on.
 | tj_cluster_rx | as built | BC | 866 | 118 | 48% | +1,881 | +49.2 | 0 | 8e6a025 | `make pnr` (pnr-cluster_rx) |
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | WC | 5,186 | 4,673 | 42% | +1,471 | +40.4 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
+| tj_tap | 2 clusters | WC | 4,975 | 736 | 42% | +1,467 | +28.5 | 0 | 389eb7a | `make pnr` (pnr-tap) |
+| tj_tap | 2 clusters | BC | 4,975 | 736 | 42% | +1,744 | +25.4 | 0 | 389eb7a | `make pnr` (pnr-tap) |
