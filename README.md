@@ -174,8 +174,9 @@ flow's reports. A block must stay under 40,000 cells, so:
 - tj_collar is laid out whole at its largest geometry.
 - tj_bira is laid out alone, and tj_cluster at two memories places four
   copies of it as macros. A block that is used as a macro routes only up
-  to M5 under its own power ring. The cluster's smaller units are also
-  laid out alone.
+  to M5 under its own power ring. The cluster layout has not completed
+  yet, and of its smaller units only tj_rchain, tj_cluster_rx and
+  tj_link_pipe have been laid out alone (see the known issues).
 - tj_top with every option on has 126,763 cells even at two clusters of
   four memories, so the hub is laid out unit by unit. tj_tap holds both
   clock crossings, which the SDC bounds to one clk period. The hub units
