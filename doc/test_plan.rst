@@ -161,6 +161,17 @@ real-power check at the collars runs in every test.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
+   * - meet_table_open, meet_two_chains, meet_held_reset
+     - small
+     - A type table write while a chain is open (CHAIN_CTRL.length follows the table, the load
+       keeps the length of its OPEN), OPEN of a second cluster with the first still open (START
+       refused until both are closed, the first load intact), and a RESULT read sent to a
+       cluster held in reset for 400 cycles, refused only after the reset ends.
+   * - meet_program_open
+     - small_full
+     - PROGRAM written while an APB chain is open and RELEASE written during the pass. The pass
+       programs the model's records, the load is closed without touching a collar, and its
+       CHAIN_DATA write and UPDATE then behave as with no chain open.
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad

@@ -1,0 +1,236 @@
+// REQUESTS THAT MEET
+
+// Chain length of one cluster from the type table as the test holds it.
+function automatic int table_length(type_entry_t types[TYPES], int cluster);
+  int total = 0;
+  for (int m = 0; m < N_MEMS; m++) begin
+    type_entry_t e = types[type_of(cluster, m)];
+    int rows = int'(e.addr_bits) - int'(e.col_bits);
+    int length = int'(e.spare_rows) * (1 + rows) + int'(e.spare_cols) * 9;
+    total += length == 0 ? 1 : length;
+  end
+  return total;
+endfunction
+
+// PROGRAM WITH AN APB CHAIN OPEN
+// The pass takes the chain over and closes the APB load, which then behaves as if no chain
+// were open. A RELEASE written during the pass is taken without an error.
+class test_meet_program_open extends tb_fuse_test;
+  virtual task body();
+    bit ok;
+    int list[$];
+    bit [31:0] word;
+    tj_fuse_record_t records[$];
+
+    require_fuse(ok);
+    if (!ok) return;
+    wait_boot();
+    new_store();
+    standard_setup();
+    set_pulse_width(20);
+    process::self().srandom(env.seed);
+    small_memories(list);
+    env.enable_only(list);
+    foreach (list[k]) random_faults(list[k]);
+    run_and_check(CTRL_ALL);
+    model.pass_records(records);
+    if (records.size() == 0) begin
+      env.fail("no repairs to program");
+      return;
+    end
+
+    // open load with one word in
+    env.chain_command(0, CHAIN_OPEN_ALL);
+    env.chain_command(0, -1, $urandom);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(word[1] && !word[2], $sformatf("CHAIN_CTRL 0x%08h before the pass, expected open", word));
+
+    fork
+      program_expecting_success(records, "PROGRAM with an APB chain open");
+      release_during_pass();
+    join
+    commit_all();
+
+    // the APB load is gone
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(!word[0] && !word[1] && !word[2] && word[12:8] == 0,
+              $sformatf("CHAIN_CTRL 0x%08h after the pass, expected cluster 0 closed without error", word));
+    env.apb.write(REG_CHAIN_DATA, 32'hFFFF_FFFF);
+    env.check_waits("CHAIN_DATA write after the pass", 5);
+    env.apb.read(REG_CHAIN_DATA, word);
+    env.check(word == 0, $sformatf("CHAIN_DATA 0x%08h after a write with the load closed", word));
+    env.apb.write(REG_CHAIN_CTRL, 32'(CHAIN_UPDATE));
+    env.check_waits("UPDATE after the pass", 5);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(word[2] && !word[1], $sformatf("CHAIN_CTRL 0x%08h after UPDATE of the closed load", word));
+    check_error(ERR_CHAIN, "after UPDATE of the closed load");
+
+    // repair ports untouched by the abandoned load
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) begin
+        int num = tb_env::number(c, m);
+        env.check(env.port_state(num) == tb_env::spares_only(env.active_of(num)),
+                  $sformatf("memory %s repair port%s, expected%s", tb_scoreboard::mem_name(num),
+                            tb_env::state_text(env.port_state(num)), tb_env::state_text(env.active_of(num))));
+      end
+  endtask
+
+  task release_during_pass();
+    bit [31:0] word;
+    int polls = 0;
+    do begin
+      env.apb.read(REG_STATUS, word);
+      polls++;
+    end while (!word[STATUS_FUSE_BUSY] && polls < 200);
+    env.check(word[STATUS_FUSE_BUSY], "the pass never showed fuse busy");
+    env.apb.write(REG_CTRL, CTRL_RELEASE);
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_FUSE_BUSY] && word[STATUS_REPAIR_DONE],
+              $sformatf("STATUS 0x%08h after RELEASE, expected fuse busy and repair_done", word));
+  endtask
+endclass
+
+// TYPE TABLE WRITE WITH A CHAIN OPEN
+// The write is taken. CHAIN_CTRL.length follows the table, and the open load keeps the
+// length of its OPEN, so an UPDATE with every data bit zero still finds its marker.
+class test_meet_table_open extends tb_link_test;
+  virtual task body();
+    int cluster = 0;
+    int t = type_of(cluster, 0);
+    type_entry_t original = env.types[t];
+    type_entry_t changed = original;
+    type_entry_t table_now[TYPES];
+    int old_length;
+    int new_length;
+    bit [31:0] word;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    table_now = env.types;
+    old_length = table_length(table_now, cluster);
+    changed.spare_cols = original.spare_cols < 2 ? original.spare_cols + 2'd1 : original.spare_cols - 2'd1;
+    table_now[t] = changed;
+    new_length = table_length(table_now, cluster);
+
+    env.chain_command(cluster, CHAIN_OPEN);
+    env.write_type(t, changed);
+    env.idle(2 * N_MEMS + 4);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(word[1] && int'(word[27:16]) == new_length,
+              $sformatf("CHAIN_CTRL 0x%08h after the table write, expected open with length %0d (was %0d)", word,
+                        new_length, old_length));
+
+    env.chain_command(cluster, CHAIN_UPDATE);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(!word[1] && !word[2], $sformatf("CHAIN_CTRL 0x%08h after UPDATE, expected closed without error", word));
+    expect_error(ERR_NONE, "UPDATE of a load opened before a table write");
+    for (int m = 0; m < N_MEMS; m++) begin
+      int num = tb_env::number(cluster, m);
+      env.active[num] = '0;
+      env.check(env.port_state(num) == '0, $sformatf("memory %s repair port%s after a load of zeros",
+                                                     tb_scoreboard::mem_name(num),
+                                                     tb_env::state_text(env.port_state(num))));
+    end
+
+    env.write_type(t, original);
+    env.idle(2 * N_MEMS + 4);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(int'(word[27:16]) == old_length, $sformatf("CHAIN_CTRL 0x%08h after the table was restored, expected length %0d",
+                                                         word, old_length));
+    checked_run();
+  endtask
+endclass
+
+// CHAINS OF TWO CLUSTERS OPEN
+// An OPEN of one cluster leaves another cluster's load open, and START stays refused until
+// every open load is closed.
+class test_meet_two_chains extends tb_link_test;
+  virtual task body();
+    bit [31:0] word;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    standard_setup();
+    env.enable_only(list);
+
+    env.chain_command(0, CHAIN_OPEN);
+    env.chain_command(1, CHAIN_OPEN);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(word[1] && word[12:8] == 1, $sformatf("CHAIN_CTRL 0x%08h, expected cluster 1 open", word));
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ALL, 1);
+    expect_error(ERR_BUSY, "START with two chains open");
+
+    env.chain_command(1, CHAIN_CLOSE);
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ALL, 1);
+    expect_error(ERR_BUSY, "START with the chain of cluster 0 still open");
+
+    // cluster 0 kept its load, so an UPDATE with every data bit zero passes
+    env.chain_command(0, CHAIN_UPDATE);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(!word[1] && !word[2] && word[12:8] == 0,
+              $sformatf("CHAIN_CTRL 0x%08h after UPDATE of cluster 0, expected closed without error", word));
+    expect_error(ERR_NONE, "UPDATE of cluster 0 after cluster 1 was opened and closed");
+    for (int m = 0; m < N_MEMS; m++) env.active[tb_env::number(0, m)] = '0;
+    checked_run();
+  endtask
+endclass
+
+// RESULT READ WHILE A CLUSTER IS HELD IN RESET
+// The hub does not see the reset until UP_HELLO, so the read waits for the whole reset and
+// then ends refused.
+class test_meet_held_reset extends tb_link_test;
+  virtual task body();
+    int cluster = N_CLUSTERS - 1;
+    int hold = 400;
+    bit [31:0] word;
+    bit refused;
+    longint unsigned released;
+    longint unsigned ended;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    in_window = 1;
+    env.pulse_reset(BLOCK_CLUSTER, cluster, 0, hold);
+    released = cycle + hold;
+    env.idle(20);
+    env.apb.access(0, result_addr(cluster, 0), 32'h0, word, refused);
+    ended = cycle;
+    $display("[%0d] RESULT read during the reset of cluster %0d ended %0d cycles after the reset", cycle, cluster,
+             ended - released);
+    env.check(refused && word == 0, $sformatf("RESULT[%0d][0] read during the reset: PSLVERR %0d, data 0x%08h",
+                                              cluster, refused, word));
+    env.check(ended > released + 1 + env.stages_up(cluster) && ended < released + 64,
+              $sformatf("RESULT read ended in cycle %0d, the reset ended in %0d", ended, released));
+
+    env.idle(40);
+    wait_links("a long cluster reset");
+    in_window = 0;
+    expect_error(ERR_LINK, "a RESULT read during a long cluster reset");
+    expect_faults(32'(1) << cluster, "a long cluster reset");
+    adopt_repairs();
+    checked_run();
+  endtask
+endclass
+
+// TEST SELECTION
+function automatic tb_test create_meet_test(string name);
+  case (name)
+    "meet_program_open": begin
+      test_meet_program_open t = new();
+      return t;
+    end
+    "meet_table_open": begin
+      test_meet_table_open t = new();
+      return t;
+    end
+    "meet_two_chains": begin
+      test_meet_two_chains t = new();
+      return t;
+    end
+    "meet_held_reset": begin
+      test_meet_held_reset t = new();
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
