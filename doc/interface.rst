@@ -2169,6 +2169,12 @@ Note that a refused CTRL write has no effect at all. A write that sets START
 while a run is busy is refused, so ABORT, RELEASE and the phase bits of that
 write are dropped too. Software writes ABORT on its own.
 
+The checks of a write are made in one cycle of its wait states, against the
+state of that cycle. A START whose transfer overlaps the end of a run can
+therefore be taken or refused with ERR_BUSY. STATUS.done rises only after
+busy has fallen, so a START written after STATUS.done or IRQ_STATUS[0] was
+seen is never refused for the run that ended.
+
 A run, a boot and a fuse operation are each busy from their start until they
 end. While any of them is busy the locked registers (BUDGET, SEC_SPARE,
 SEC_ARRAY, SEC_VERIFY, POLICY, BG_TILE, BG_FLAGS, ELEM, TYPE_GEOM and
@@ -2207,9 +2213,9 @@ operation count of zero) and the reset budget is zero, so software must load
 both before the first run.
 
 START is also refused with ERR_LINK while the link of any present cluster is
-not ready, and with ERR_BUSY while a chain opened over APB is still open on
-any cluster. A cluster takes no launch while its chain is open, so software
-closes or updates the chain first.
+not ready, and with ERR_BUSY while a chain opened over APB or REGACC is
+still open on any cluster. A cluster takes no launch while its chain is open,
+so software closes or updates every open chain first.
 
 Link status
 ~~~~~~~~~~~
@@ -2435,6 +2441,13 @@ Software must load the cluster's repairs again and write CTRL.RELEASE. A
 cluster reset that ends before the hub's own link start has finished is not
 seen as a fault.
 
+The cluster sends UP_HELLO only after its reset ends, and the hub keeps the
+link ready until then. A chain write or RESULT read sent to a cluster that
+is held in reset therefore waits for the whole reset, and ends with PSLVERR
+and ERR_LINK once the UP_HELLO arrives. Because one register access is
+served at a time, every APB, REGACC and network access waits behind it. A
+group launched to that cluster holds its power for the same time.
+
 Link pipe reset
 ~~~~~~~~~~~~~~~
 
@@ -2484,8 +2497,25 @@ Requests that meet
      - The whole write is refused (PSLVERR, ERR_BUSY), so the ABORT is lost
    * - START and ABORT in one write while idle
      - The run starts, and ABORT has no effect because no run was busy
-   * - START while a chain opened over APB is open
+   * - START while a chain opened over APB or REGACC is open
      - PSLVERR, ERR_BUSY, nothing starts. The chain stays open.
+   * - START whose transfer overlaps the end of a run
+     - Taken or refused with ERR_BUSY (see `Control`_)
+   * - OPEN of one cluster while another cluster's chain is open
+     - Both loads stay open, each with its own state, and CHAIN_CTRL and
+       CHAIN_DATA serve the cluster of the last CHAIN_CTRL write. START is
+       refused until an UPDATE or CLOSE has named every open cluster.
+   * - Type table write while a chain is open
+     - Accepted. The open load keeps the length its OPEN carried, for its
+       shifts and for the check of its UPDATE. CHAIN_CTRL.length shows the
+       new length in a read that starts 2 x N_MEMS cycles or more after the
+       write completes.
+   * - PROGRAM while a chain opened over APB or REGACC is open
+     - Accepted, and the open load is closed without update (see `Program
+       pass`_)
+   * - CTRL.RELEASE during a fuse pass
+     - Accepted. repair_done rises if it was low, DN_RELEASE goes to every
+       ready cluster, and the pass goes on.
    * - CHAIN_CTRL or CHAIN_DATA write during a run, boot or fuse operation
      - PSLVERR, no effect. Reads are served.
    * - A locked register written during a run, boot or fuse operation
@@ -2527,6 +2557,11 @@ Requests that meet
    * - Chain write or RESULT read and a cluster reset
      - Refused before it is sent if the link is already down, else answered
        as refused when UP_HELLO arrives. PSLVERR and ERR_LINK in both cases.
+       An access sent while the cluster is held in reset waits for the whole
+       reset (see `Cluster reset alone`_).
+   * - DIAG_DATA read while the log fills
+     - An entry stored while the read waits reads as zero (see `Diagnosis
+       log`_)
    * - Program register written while a link resynchronizes
      - The write is kept in the hub, and the cluster gets the whole program
        once its link is ready
@@ -2844,6 +2879,15 @@ A run, a boot or a pass is busy                          ERR_BUSY
 A present cluster's link is not ready                    ERR_LINK
 FUSE_PULSE is zero                                       ERR_CONFIG
 ======================================================== ==============
+
+A chain opened over APB or REGACC does not refuse the PROGRAM write. The
+pass takes the chain over, and the hub closes the open load without update
+as the pass starts, so CHAIN_CTRL.open reads 0 in every access after the
+PROGRAM write. After
+the pass a CHAIN_DATA write to that load shifts nothing, and its UPDATE sets
+CHAIN_CTRL.error and records ERR_CHAIN (see `APB chain access`_). The collars
+keep their active registers, because no UPDATE reaches them. Software closes
+or updates its chain before it writes PROGRAM.
 
 A pass runs as follows:
 
@@ -3253,7 +3297,10 @@ does not clear the log.
      - Words not stored because another cluster's word arrived in the same
        cycle, since the last clear
 
-A read of DIAG_DATA for an entry at or above DIAG_COUNT returns zero. A write
+A read of DIAG_DATA for an entry at or above DIAG_COUNT returns zero. The
+count is compared once, in the cycle tj_diag takes the request, so an entry
+stored while the read waits reads as zero. A stored entry does not change
+until the next clear. A write
 to a read-only diagnosis register or to an unlisted address from 0x0500 to
 0x05FC gets PSLVERR with no ERROR code. tj_diag answers a request in the
 cycle after it, and a DIAG_DATA read of a stored entry in the third cycle

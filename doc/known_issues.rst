@@ -356,6 +356,18 @@ Weaknesses found by reasoning
 - **Gaps between phases.** The number of idle cycles between sections and
   phases on a cluster's cmd_o is not specified, so only the sequence within
   a section is checked cycle by cycle.
+- **Cluster held in reset.** The hub learns of a cluster reset only from the
+  UP_HELLO sent after it. A RESULT read or chain write sent to a cluster
+  held in reset waits for the whole reset, and every other APB, REGACC and
+  network access waits behind it, so a cluster kept in reset stops all
+  register access until it leaves reset. The specification's Cluster reset
+  alone section states this. meet_held_reset checks a 400-cycle reset. A
+  time-out in the hub port would bound the wait, and none is built.
+- **PROGRAM with an APB chain open.** START is refused while a chain opened
+  over APB is open, but a PROGRAM write is taken and the pass closes that
+  load without update. Software that interleaves the two loses its load.
+  CHAIN_CTRL.open and the ERR_CHAIN of the later UPDATE show it, and
+  meet_program_open checks both.
 - **Chain flops outside the collars.** The length check relies on every
   chain flop being a shadow flop that MG_CLEAR_SHADOW clears. Flops added in
   the chain wiring at integration (retiming flops, for example) keep their
