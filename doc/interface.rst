@@ -2504,7 +2504,7 @@ Requests that meet
    * - OPEN of one cluster while another cluster's chain is open
      - Both loads stay open, each with its own state, and CHAIN_CTRL and
        CHAIN_DATA serve the cluster of the last CHAIN_CTRL write. START is
-       refused until an UPDATE or CLOSE has named every open cluster.
+       refused until every open chain has been closed.
    * - Type table write while a chain is open
      - Accepted. The open load keeps the length its OPEN carried, for its
        shifts and for the check of its UPDATE. CHAIN_CTRL.length shows the
@@ -2883,11 +2883,10 @@ FUSE_PULSE is zero                                       ERR_CONFIG
 A chain opened over APB or REGACC does not refuse the PROGRAM write. The
 pass takes the chain over, and the hub closes the open load without update
 as the pass starts, so CHAIN_CTRL.open reads 0 in every access after the
-PROGRAM write. After
-the pass a CHAIN_DATA write to that load shifts nothing, and its UPDATE sets
-CHAIN_CTRL.error and records ERR_CHAIN (see `APB chain access`_). The collars
-keep their active registers, because no UPDATE reaches them. Software closes
-or updates its chain before it writes PROGRAM.
+PROGRAM write. After the pass a CHAIN_DATA write to that load shifts nothing,
+and its UPDATE sets CHAIN_CTRL.error and records ERR_CHAIN (see `APB chain
+access`_). The collars keep their active registers, because no UPDATE
+reaches them. Software closes or updates its chain before it writes PROGRAM.
 
 A pass runs as follows:
 
@@ -3300,10 +3299,10 @@ does not clear the log.
 A read of DIAG_DATA for an entry at or above DIAG_COUNT returns zero. The
 count is compared once, in the cycle tj_diag takes the request, so an entry
 stored while the read waits reads as zero. A stored entry does not change
-until the next clear. A write
-to a read-only diagnosis register or to an unlisted address from 0x0500 to
-0x05FC gets PSLVERR with no ERROR code. tj_diag answers a request in the
-cycle after it, and a DIAG_DATA read of a stored entry in the third cycle
-after it, or the fourth when a word is being stored in the same RAM bank.
+until the next clear. A write to a read-only diagnosis register or to an
+unlisted address from 0x0500 to 0x05FC gets PSLVERR with no ERROR code.
+tj_diag answers a request in the cycle after it, and a DIAG_DATA read of a
+stored entry in the third cycle after it, or the fourth when a word is being
+stored in the same RAM bank.
 In a build without the log every diagnosis register reads zero, writes get
 PSLVERR and ERR_NOT_BUILT, and CTRL.DIAG reads zero.
