@@ -167,11 +167,12 @@ real-power check at the collars runs in every test.
        keeps the length of its OPEN), OPEN of a second cluster with the first still open (START
        refused until both are closed, the first load intact), and a RESULT read sent to a
        cluster held in reset for 400 cycles, refused only after the reset ends.
-   * - meet_program_open
+   * - meet_program_open, meet_regacc_chain
      - small_full
      - PROGRAM written while an APB chain is open and RELEASE written during the pass. The pass
        programs the model's records, the load is closed without touching a collar, and its
-       CHAIN_DATA write and UPDATE then behave as with no chain open.
+       CHAIN_DATA write and UPDATE then behave as with no chain open. A chain opened over REGACC
+       refuses START from APB and from REGACC until it is closed.
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad

@@ -212,6 +212,47 @@ class test_meet_held_reset extends tb_link_test;
   endtask
 endclass
 
+// START WITH A CHAIN OPENED OVER REGACC
+// A chain opened by the TAP refuses START from either requester, like one opened over APB.
+class test_meet_regacc_chain extends tb_tap_test;
+  virtual task body();
+    int list[$];
+    bit [31:0] word;
+
+    process::self().srandom(env.seed);
+    open_tap();
+    standard_setup();
+    short_list(list);
+    env.enable_only(list);
+
+    jtag.write(REG_CHAIN_CTRL, 32'(CHAIN_OPEN));
+    wait_chain_idle();
+    apb_expect(REG_CHAIN_CTRL, 32'h2 | 32'(table_length(env.types, 0)) << 16, "CHAIN_CTRL after an OPEN over REGACC");
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ARRAY, 1);
+    jtag.write(REG_CTRL, CTRL_START | CTRL_ARRAY, 1);
+    env.apb.read(REG_ERROR, word);
+    env.check(word[3:0] == ERR_BUSY, $sformatf("ERROR %0d after START with a chain opened over REGACC", word[3:0]));
+    env.apb.write(REG_ERROR, 32'h0);
+    env.apb.read(REG_STATUS, word);
+    env.check(!word[STATUS_BUSY], "a run started with a chain open");
+
+    jtag.write(REG_CHAIN_CTRL, 32'(CHAIN_CLOSE));
+    wait_chain_idle();
+    run_and_check(CTRL_ARRAY);
+    close_tap();
+  endtask
+
+  task wait_chain_idle();
+    bit [31:0] word;
+    int polls = 0;
+    do begin
+      env.apb.read(REG_CHAIN_CTRL, word);
+      polls++;
+    end while (word[0] && polls < 500);
+    env.check(!word[0], "chain still busy");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic tb_test create_meet_test(string name);
   case (name)
@@ -229,6 +270,10 @@ function automatic tb_test create_meet_test(string name);
     end
     "meet_held_reset": begin
       test_meet_held_reset t = new();
+      return t;
+    end
+    "meet_regacc_chain": begin
+      test_meet_regacc_chain t = new();
       return t;
     end
     default: return null;
