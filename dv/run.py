@@ -32,6 +32,11 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/tb/coverage.vlt"]
 # The full-size bench builds without coverage, because the counters of its 1,024 collar instances
 # make its C++ about a fifth larger, and its one boot test also runs on the small configuration.
 UNCOVERED = {"top_fullsize_full"}
+# The full-size bench build (about 25 CPU minutes) sets the length of a run on eight cores. On six
+# or more slots it starts with the proofs and takes up to half the slots for its C++ compile. On
+# fewer it queues like any other build, because there it is not the long pole.
+LONG_POLE = {"top_fullsize_full"}
+LONG_POLE_MIN_SLOTS = 6
 TEST_TIMEOUT = 900
 BUILD_TIMEOUT = 3600
 COVERAGE_MIN = 90.0
@@ -144,12 +149,13 @@ class Scheduler:
         for worker in self.workers:
             worker.start()
 
-    def submit(self, priority, function, *args, threads=None):
-        """A job that names its threads is called with the number it got as its first argument."""
+    def submit(self, priority, function, *args, threads=None, claim=False):
+        """A job that names its threads is called with the number it got as its first argument.
+        A claiming job takes up to that number of free slots even while other jobs are queued."""
         future = concurrent.futures.Future()
         with self.cond:
             self.count += 1
-            heapq.heappush(self.queue, (priority, self.count, threads, future, function, args))
+            heapq.heappush(self.queue, (priority, self.count, threads, claim, future, function, args))
             self.cond.notify_all()
         return future
 
@@ -159,10 +165,11 @@ class Scheduler:
                 self.cond.wait_for(lambda: self.stopping or (self.queue and self.free > 0))
                 if not self.queue:
                     return
-                _, _, threads, future, function, args = heapq.heappop(self.queue)
-                # A job never waits for a second slot, and takes one only when no queued job
-                # could use it, so no slot stands idle while work is queued.
-                granted = max(1, min(threads or 1, self.free - len(self.queue)))
+                _, _, threads, claim, future, function, args = heapq.heappop(self.queue)
+                # A job never waits for a second slot. Unless it claims them, it takes extra slots
+                # only when no queued job could use them, so no slot stands idle while work is queued.
+                spare = self.free if claim else self.free - len(self.queue)
+                granted = max(1, min(threads or 1, spare))
                 self.free -= granted
             try:
                 future.set_result(function(*args) if threads is None else function(granted, *args))
@@ -352,6 +359,7 @@ def main():
     # mutant is a rebuild and a test in one job.
     pool = Scheduler(max(1, args.jobs))
     threads = min(2, args.jobs)
+    wide = args.jobs >= LONG_POLE_MIN_SLOTS
     checks = []
     if args.lint:
         checks += ["lint-min", "lint-full", "lint-cluster", "lint-collar", "lint-pipe"]
@@ -410,8 +418,14 @@ def main():
                                                               build / name / "compile.log"))
         return bench, ok, secs
 
-    compile_jobs = [pool.submit(PRIORITY_BUILD, build_and_queue, name, files, top, extra, tests, threads=threads)
-                    for name, files, top, extra, tests in selected]
+    compile_jobs = []
+    for name, files, top, extra, tests in selected:
+        if wide and name in LONG_POLE:
+            job = pool.submit(PRIORITY_FIRST, build_and_queue, name, files, top, extra, tests,
+                              threads=args.jobs // 2, claim=True)
+        else:
+            job = pool.submit(PRIORITY_BUILD, build_and_queue, name, files, top, extra, tests, threads=threads)
+        compile_jobs.append(job)
     # rows whose bench this run does not build
     for bench in [bench for bench in rows if bench not in {name for name, *_ in selected}]:
         queue_mutants(bench)
