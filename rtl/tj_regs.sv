@@ -68,12 +68,7 @@ module tj_regs
 
   localparam int IRQ_BITS = 3;
   localparam int POLICY_BITS = 4;
-  // Chain command codes, as in the chain interface
-  localparam logic [2:0] CMD_OPEN_ALL = 3'd0;
-  localparam logic [2:0] CMD_OPEN_NEW = 3'd1;
-  localparam logic [2:0] CMD_SHIFT = 3'd3;
-  localparam logic [2:0] CMD_UPDATE = 3'd4;
-  localparam int CHAIN_CMD_LAST = 5;
+  localparam int CHAIN_CMD_LAST = int'(CHAIN_CLOSE);  // highest legal chain command
 
   typedef enum logic [2:0] {
     ACC_IDLE,
@@ -139,7 +134,7 @@ module tj_regs
   logic        [MAX_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_length;
   logic                                            chain_check_q;
   logic                                            chain_req;
-  logic        [             2:0]                  chain_cmd_q;
+  chain_cmd_e                                      chain_cmd_q;
   logic        [  APB_DATA_W-1:0]                  chain_wdata_q;
 
   // DECODE RESULTS
@@ -183,7 +178,7 @@ module tj_regs
   // CHAIN INTERFACE ARRAY
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_chain
     assign chain[c].req = chain_req && chain_sel_q == CLUSTER_W'(c);
-    assign chain[c].cmd = chain_cmd_e'(chain_cmd_q);
+    assign chain[c].cmd = chain_cmd_q;
     assign chain[c].wdata = chain_wdata_q;
     assign chain_busy[c] = chain[c].busy;
     assign chain_ack[c] = chain[c].ack;
@@ -556,7 +551,7 @@ module tj_regs
       budget_q       <= '0;
       policy_q       <= '0;
       chain_sel_q    <= '0;
-      chain_cmd_q    <= '0;
+      chain_cmd_q    <= CHAIN_OPEN_ALL;
       chain_wdata_q  <= '0;
       release_q      <= 1'b0;
       release_send_q <= 1'b0;
@@ -604,12 +599,12 @@ module tj_regs
 
         if (req_addr_q == A_CHAIN_CTRL) begin
           chain_sel_q   <= req_wdata_q[12:8];
-          chain_cmd_q   <= req_wdata_q[2:0];
+          chain_cmd_q   <= chain_cmd_e'(req_wdata_q[2:0]);
           chain_wdata_q <= '0;
         end
 
         if (req_addr_q == A_CHAIN_DATA) begin
-          chain_cmd_q   <= CMD_SHIFT;
+          chain_cmd_q   <= CHAIN_SHIFT;
           chain_wdata_q <= req_wdata_q;
         end
       end
@@ -662,7 +657,7 @@ module tj_regs
       end
 
       chain_check_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] &&
-          chain_cmd_q inside {CMD_OPEN_ALL, CMD_OPEN_NEW, CMD_UPDATE} && !chain_link_error[chain_sel_q];
+          chain_cmd_q inside {CHAIN_OPEN_ALL, CHAIN_OPEN_NEW, CHAIN_UPDATE} && !chain_link_error[chain_sel_q];
       late_link_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] && chain_link_error[chain_sel_q] ||
           state_q == ACC_RESULT && sched.result_ack && sched.result_refused;
 
