@@ -1,5 +1,6 @@
 -f rtl/tj_min.f
 rtl/tj_sync2.sv
+rtl/tj_handshake_side.sv
 rtl/tj_handshake.sv
 rtl/tj_ram_1p.sv
 rtl/tj_tap_regacc.sv

@@ -32,7 +32,6 @@ module tj_handshake #(
   // and dropped its word.
   localparam int RECOVERY_STEPS = 6;
   localparam int STEP_W = $clog2(RECOVERY_STEPS + 1);
-  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(RECOVERY_STEPS - 1);
   localparam int LINK_W = 4;
 
   // A side leaves reset with its step bit at 0, and its synchronizer reads
@@ -40,19 +39,15 @@ module tj_handshake #(
   // and the synchronized peer step bit leave reset at 0 and 1 instead, so
   // after a reset of both sides the first two steps are usually answered at
   // once. Both are among the stale mirrors counted above.
-  localparam logic STEP_RESET = 1'b0;
-  localparam logic MIRROR_RESET = 1'b0;
   localparam logic [LINK_W-1:0] LINK_RESET = {1'b1, 1'b0, 1'b1, 1'b1};  // handshake, recovering, step, mirror
 
   logic src_recovering_q;
-  logic src_recovering_d;
+  // Step counts are read only by the bound checker and the formal harness.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [STEP_W-1:0] src_steps_q;
-  logic [STEP_W-1:0] src_steps_d;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic src_step_q;
-  logic src_step_d;
-  logic src_step_taken;
   logic src_mirror_q;  // destination step bit, mirrored back
-  logic src_mirror_d;
   logic src_peer_step;  // synchronized from the destination
   logic src_peer_mirror;
   logic src_peer_recovering;
@@ -67,14 +62,11 @@ module tj_handshake #(
   logic src_ack;
 
   logic dst_recovering_q;
-  logic dst_recovering_d;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [STEP_W-1:0] dst_steps_q;
-  logic [STEP_W-1:0] dst_steps_d;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic dst_step_q;
-  logic dst_step_d;
-  logic dst_step_taken;
   logic dst_mirror_q;  // source step bit, mirrored back
-  logic dst_mirror_d;
   logic dst_peer_step;  // synchronized from the source
   logic dst_peer_mirror;
   logic dst_peer_recovering;
@@ -103,18 +95,25 @@ module tj_handshake #(
   // A synchronous reset acts only at the next edge, so the port refuses words while it is low.
   assign src_ready_o = src_rst_n && !src_recovering_q && !src_req_q && !src_ack && !src_peer_recovering;
   assign src_accept = src_valid_i && src_ready_o;
-  assign src_step_taken = src_recovering_q && src_peer_mirror == src_step_q;
+
+  tj_handshake_side #(
+      .STEPS      (RECOVERY_STEPS),
+      .STEP_W     (STEP_W),
+      .ASYNC_RESET(SRC_ASYNC_RESET)
+  ) u_src_side (
+      .clk              (src_clk),
+      .rst_n            (src_rst_n),
+      .busy_i           (src_req_q),
+      .peer_recovering_i(src_peer_recovering),
+      .peer_step_i      (src_peer_step),
+      .peer_mirror_i    (src_peer_mirror),
+      .recovering_o     (src_recovering_q),
+      .steps_o          (src_steps_q),
+      .step_o           (src_step_q),
+      .mirror_o         (src_mirror_q)
+  );
 
   always_comb begin
-    src_recovering_d = src_recovering_q;
-    src_steps_d = src_steps_q;
-    src_step_d = src_step_q;
-    if (src_step_taken) begin
-      src_step_d = !src_step_q;
-      src_steps_d = src_steps_q + 1'b1;
-      src_recovering_d = src_steps_q != LAST_STEP;
-    end
-
     src_done_d = src_req_q && src_ack;
     src_drop_d = src_req_q && !src_ack && src_peer_recovering;
     src_req_d  = src_req_q;
@@ -123,54 +122,30 @@ module tj_handshake #(
     end else if (src_ack || src_peer_recovering) begin
       src_req_d = 1'b0;
     end
-
-    // Mirrored a cycle after the request has dropped, never in the same edge.
-    // A recovering side holds nothing, so it mirrors without waiting for the
-    // other side's flag to arrive, which shortens a recovery of both sides.
-    src_mirror_d = src_mirror_q;
-    if (!src_req_q && (src_peer_recovering || src_recovering_q)) begin
-      src_mirror_d = src_peer_step;
-    end
   end
 
   if (SRC_ASYNC_RESET) begin : g_src_async
     always_ff @(posedge src_clk or negedge src_rst_n) begin
       if (!src_rst_n) begin
-        src_recovering_q <= 1'b1;
-        src_steps_q      <= '0;
-        src_step_q       <= STEP_RESET;
-        src_mirror_q     <= MIRROR_RESET;
-        src_req_q        <= 1'b0;
-        src_done_q       <= 1'b0;
-        src_drop_q       <= 1'b0;
+        src_req_q  <= 1'b0;
+        src_done_q <= 1'b0;
+        src_drop_q <= 1'b0;
       end else begin
-        src_recovering_q <= src_recovering_d;
-        src_steps_q      <= src_steps_d;
-        src_step_q       <= src_step_d;
-        src_mirror_q     <= src_mirror_d;
-        src_req_q        <= src_req_d;
-        src_done_q       <= src_done_d;
-        src_drop_q       <= src_drop_d;
+        src_req_q  <= src_req_d;
+        src_done_q <= src_done_d;
+        src_drop_q <= src_drop_d;
       end
     end
   end else begin : g_src_sync
     always_ff @(posedge src_clk) begin
       if (!src_rst_n) begin
-        src_recovering_q <= 1'b1;
-        src_steps_q      <= '0;
-        src_step_q       <= STEP_RESET;
-        src_mirror_q     <= MIRROR_RESET;
-        src_req_q        <= 1'b0;
-        src_done_q       <= 1'b0;
-        src_drop_q       <= 1'b0;
+        src_req_q  <= 1'b0;
+        src_done_q <= 1'b0;
+        src_drop_q <= 1'b0;
       end else begin
-        src_recovering_q <= src_recovering_d;
-        src_steps_q      <= src_steps_d;
-        src_step_q       <= src_step_d;
-        src_mirror_q     <= src_mirror_d;
-        src_req_q        <= src_req_d;
-        src_done_q       <= src_done_d;
-        src_drop_q       <= src_drop_d;
+        src_req_q  <= src_req_d;
+        src_done_q <= src_done_d;
+        src_drop_q <= src_drop_d;
       end
     end
   end
@@ -202,18 +177,25 @@ module tj_handshake #(
   );
 
   assign dst_capture = !dst_recovering_q && dst_req && !dst_peer_recovering && !dst_ack_q && !dst_valid_q;
-  assign dst_step_taken = dst_recovering_q && dst_peer_mirror == dst_step_q;
+
+  tj_handshake_side #(
+      .STEPS      (RECOVERY_STEPS),
+      .STEP_W     (STEP_W),
+      .ASYNC_RESET(DST_ASYNC_RESET)
+  ) u_dst_side (
+      .clk              (dst_clk),
+      .rst_n            (dst_rst_n),
+      .busy_i           (dst_req || dst_ack_q || dst_valid_q),
+      .peer_recovering_i(dst_peer_recovering),
+      .peer_step_i      (dst_peer_step),
+      .peer_mirror_i    (dst_peer_mirror),
+      .recovering_o     (dst_recovering_q),
+      .steps_o          (dst_steps_q),
+      .step_o           (dst_step_q),
+      .mirror_o         (dst_mirror_q)
+  );
 
   always_comb begin
-    dst_recovering_d = dst_recovering_q;
-    dst_steps_d = dst_steps_q;
-    dst_step_d = dst_step_q;
-    if (dst_step_taken) begin
-      dst_step_d = !dst_step_q;
-      dst_steps_d = dst_steps_q + 1'b1;
-      dst_recovering_d = dst_steps_q != LAST_STEP;
-    end
-
     // A word already presented stays until it is taken, also when the source resets.
     dst_valid_d = dst_valid_q;
     dst_ack_d   = dst_ack_q;
@@ -225,47 +207,26 @@ module tj_handshake #(
     end else if (dst_ack_q && !dst_req) begin
       dst_ack_d = 1'b0;
     end
-
-    dst_mirror_d = dst_mirror_q;
-    if (!dst_req && !dst_ack_q && !dst_valid_q && (dst_peer_recovering || dst_recovering_q)) begin
-      dst_mirror_d = dst_peer_step;
-    end
   end
 
   if (DST_ASYNC_RESET) begin : g_dst_async
     always_ff @(posedge dst_clk or negedge dst_rst_n) begin
       if (!dst_rst_n) begin
-        dst_recovering_q <= 1'b1;
-        dst_steps_q      <= '0;
-        dst_step_q       <= STEP_RESET;
-        dst_mirror_q     <= MIRROR_RESET;
-        dst_ack_q        <= 1'b0;
-        dst_valid_q      <= 1'b0;
+        dst_ack_q   <= 1'b0;
+        dst_valid_q <= 1'b0;
       end else begin
-        dst_recovering_q <= dst_recovering_d;
-        dst_steps_q      <= dst_steps_d;
-        dst_step_q       <= dst_step_d;
-        dst_mirror_q     <= dst_mirror_d;
-        dst_ack_q        <= dst_ack_d;
-        dst_valid_q      <= dst_valid_d;
+        dst_ack_q   <= dst_ack_d;
+        dst_valid_q <= dst_valid_d;
       end
     end
   end else begin : g_dst_sync
     always_ff @(posedge dst_clk) begin
       if (!dst_rst_n) begin
-        dst_recovering_q <= 1'b1;
-        dst_steps_q      <= '0;
-        dst_step_q       <= STEP_RESET;
-        dst_mirror_q     <= MIRROR_RESET;
-        dst_ack_q        <= 1'b0;
-        dst_valid_q      <= 1'b0;
+        dst_ack_q   <= 1'b0;
+        dst_valid_q <= 1'b0;
       end else begin
-        dst_recovering_q <= dst_recovering_d;
-        dst_steps_q      <= dst_steps_d;
-        dst_step_q       <= dst_step_d;
-        dst_mirror_q     <= dst_mirror_d;
-        dst_ack_q        <= dst_ack_d;
-        dst_valid_q      <= dst_valid_d;
+        dst_ack_q   <= dst_ack_d;
+        dst_valid_q <= dst_valid_d;
       end
     end
   end

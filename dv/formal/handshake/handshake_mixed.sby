@@ -13,13 +13,14 @@ abc bmc3
 
 [script]
 read_verilog -sv -formal fv_free.sv
-sync: read_slang --top fv_handshake -G SRC_ASYNC_RESET=0 -G FREE_CLOCKS=1 -G MIXED_SAMPLES=1 -D FORMAL fv_sync2_skew.sv tj_handshake.sv fv_handshake.sv
-async: read_slang --top fv_handshake -G SRC_ASYNC_RESET=1 -G FREE_CLOCKS=1 -G MIXED_SAMPLES=1 -D FORMAL fv_sync2_skew.sv tj_handshake.sv fv_handshake.sv
-dst_async: read_slang --top fv_handshake -G DST_ASYNC_RESET=1 -G FREE_CLOCKS=1 -G MIXED_SAMPLES=1 -D FORMAL fv_sync2_skew.sv tj_handshake.sv fv_handshake.sv
+sync: read_slang --top fv_handshake -G SRC_ASYNC_RESET=0 -G FREE_CLOCKS=1 -G MIXED_SAMPLES=1 -D FORMAL fv_sync2_skew.sv tj_handshake_side.sv tj_handshake.sv fv_handshake.sv
+async: read_slang --top fv_handshake -G SRC_ASYNC_RESET=1 -G FREE_CLOCKS=1 -G MIXED_SAMPLES=1 -D FORMAL fv_sync2_skew.sv tj_handshake_side.sv tj_handshake.sv fv_handshake.sv
+dst_async: read_slang --top fv_handshake -G DST_ASYNC_RESET=1 -G FREE_CLOCKS=1 -G MIXED_SAMPLES=1 -D FORMAL fv_sync2_skew.sv tj_handshake_side.sv tj_handshake.sv fv_handshake.sv
 prep -top fv_handshake
 
 [files]
 fv_free.sv
 fv_sync2_skew.sv
+../../../rtl/tj_handshake_side.sv
 ../../../rtl/tj_handshake.sv
 fv_handshake.sv

@@ -3,6 +3,7 @@ rtl/tj_chain_port_if.sv
 rtl/tj_link_pipe.sv
 rtl/tj_hub_chain_mux.sv
 rtl/tj_sync2.sv
+rtl/tj_handshake_side.sv
 rtl/tj_handshake.sv
 rtl/tj_rchain.sv
 rtl/tj_collar.sv
