@@ -62,6 +62,16 @@ package tj_pkg;
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
 
+  // register write under byte strobes
+  function automatic logic [APB_DATA_W-1:0] merge_bytes(logic [APB_DATA_W-1:0] old_value,
+                                                        logic [APB_DATA_W-1:0] new_value, logic [3:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
   // TYPE TABLE ENTRY
   typedef struct packed {
     logic [WEIGHT_W-1:0] weight;

@@ -166,15 +166,6 @@ module tj_regs
   logic                                            link_refused;
   logic                                            release_cmd;
 
-  function automatic logic [APB_DATA_W-1:0] merge_bytes(logic [APB_DATA_W-1:0] old_value,
-                                                        logic [APB_DATA_W-1:0] new_value, logic [3:0] strobe);
-    logic [APB_DATA_W-1:0] merged;
-    for (int b = 0; b < 4; b++) begin
-      merged[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
-    end
-    return merged;
-  endfunction
-
   // CHAIN INTERFACE ARRAY
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_chain
     assign chain[c].req = chain_req && chain_sel_q == CLUSTER_W'(c);

@@ -46,15 +46,6 @@ module tj_regs_prog
   logic        [     ELEM_W-1:0] elem_index;
   logic        [     TYPE_W-1:0] type_index;
 
-  function automatic logic [APB_DATA_W-1:0] merge_bytes(logic [APB_DATA_W-1:0] old_value,
-                                                        logic [APB_DATA_W-1:0] new_value, logic [3:0] strobe);
-    logic [APB_DATA_W-1:0] merged;
-    for (int b = 0; b < 4; b++) begin
-      merged[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
-    end
-    return merged;
-  endfunction
-
   function automatic logic [TYPE_W-1:0] type_of(int cluster, int mem);
     return TYPE_MAP[(cluster*MAX_MEMS+mem)*TYPE_W+:TYPE_W];
   endfunction
