@@ -256,6 +256,12 @@ Targets missed
   handshake proofs took 25 to 241 s each on that run, much less than on the
   loaded machine where they were first timed.
 
+  With the packing of that run the full-size build took one slot, because
+  when its turn came more jobs were queued than slots were free. On six or
+  more slots it now starts with the proofs and takes up to half the slots
+  for its pre-build, verilation and C++ compile. On fewer slots the packing
+  is unchanged. We have not rerun ``.ci/run`` with this packing.
+
 Weaknesses found by reasoning
 -----------------------------
 
