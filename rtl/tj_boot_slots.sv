@@ -206,9 +206,24 @@ module tj_boot_slots
 
   assign place_ok = spare_ok && !(sel_col_q && sel_spare_q[1]) && top <= ARITH_W'(SEG_MAX - 1);
 
+  // SHIFT PACE
+  // Chains shift every other cycle, and the slot buffers and counts move
+  // with them. The idle cycles make a collar whose enable is stuck at 1 shift
+  // on its own, so the cluster's marker check sees it.
+  logic step_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_q <= 1'b0;
+    end else begin
+      step_q <= !step_q;
+    end
+  end
+
   // The field lands where the rest of the slot being shifted carries it.
-  // rem_q of that cluster drops by two before the field is written.
-  assign dec_rem  = less_one(less_one(rem_q[dec_cluster_q]));
+  // Exactly one of the next two cycles shifts, so rem_q of that cluster
+  // drops by one before the field is written.
+  assign dec_rem  = less_one(rem_q[dec_cluster_q]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -264,7 +279,7 @@ module tj_boot_slots
         put_mask_q <= dec_mask_q;
       end else if (put_apply) begin
         put_valid_q <= 1'b0;
-      end else if (put_valid_q && put_rem_q != '0) begin
+      end else if (put_valid_q && put_rem_q != '0 && !step_q) begin
         put_rem_q <= put_rem_q - 1'b1;
         put_at_q  <= put_at_q - 1'b1;
       end
@@ -290,7 +305,7 @@ module tj_boot_slots
 
   assign fill_complete = !sel_valid_q && !dec_valid_q && !put_valid_q
       && ((rec_valid_i && rec_slot_i > fill_q) || (!rec_valid_i && rec_done_i));
-  assign slot_begin = go_i && filling && prior_done && fill_complete;
+  assign slot_begin = go_i && filling && prior_done && fill_complete && step_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -299,7 +314,7 @@ module tj_boot_slots
     end else if (go_i && !marker_started_q) begin
       marker_started_q <= 1'b1;
       marker_q <= MARK_CNT_W'(MARKER_W);
-    end else if (marker_q != '0) begin
+    end else if (marker_q != '0 && step_q) begin
       marker_q <= marker_q - 1'b1;
     end
   end
@@ -318,12 +333,16 @@ module tj_boot_slots
     end else begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
         logic [SEG_MAX-1:0] next;
-        next = rem_q[c] != '0 ? buffer_q[c] >> 1 : buffer_q[c];
+        next = step_q && rem_q[c] != '0 ? buffer_q[c] >> 1 : buffer_q[c];
         if (put_apply && put_cluster_q == CL_SEL_W'(c)) begin
           next = (next & ~write_mask) | write_field;
         end
         buffer_q[c] <= next;
-        rem_q[c] <= slot_begin ? type_len_q[fill_type_q[c]] : less_one(rem_q[c]);
+        if (slot_begin) begin
+          rem_q[c] <= type_len_q[fill_type_q[c]];
+        end else if (step_q) begin
+          rem_q[c] <= less_one(rem_q[c]);
+        end
       end
     end
   end
@@ -341,8 +360,8 @@ module tj_boot_slots
       shift_data_q <= '0;
     end else begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        shift_q[c] <= open_i[c] && (marker_q != '0 || rem_q[c] != '0);
-        shift_data_q[c] <= open_i[c] && (marker_q != '0 ? marker_bit : rem_q[c] != '0 && buffer_q[c][0]);
+        shift_q[c] <= open_i[c] && step_q && (marker_q != '0 || rem_q[c] != '0);
+        shift_data_q[c] <= open_i[c] && step_q && (marker_q != '0 ? marker_bit : rem_q[c] != '0 && buffer_q[c][0]);
       end
     end
   end

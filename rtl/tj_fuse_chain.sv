@@ -351,10 +351,10 @@ module tj_fuse_chain
         timer_q <= '0;
       end
 
-      // lockstep shifts, the marker first in every chain
+      // lockstep shifts a cycle apart, the marker first in every chain
       if (state_q == CH_SHIFT || state_q == CH_MARKER) begin
         for (int c = 0; c < N_CLUSTERS; c++) begin
-          if (remaining_q[c] != '0) begin
+          if (remaining_q[c] != '0 && !shift_q[c]) begin
             remaining_q[c]  <= remaining_q[c] - 1'b1;
             shift_q[c]      <= 1'b1;
             shift_data_q[c] <= sent_q[c] < SENT_W'(MARKER_W) && CHAIN_MARKER[sent_q[c][3:0]];

@@ -111,13 +111,23 @@ module tj_hub_chain
   logic          [CHAIN_LEN_W-1:0] data_left;
   logic          [CHAIN_LEN_W-1:0] word_bits;
   logic                            lost;
+  logic                            issued_q;  // a shift left in the last cycle
 
-  assign issue = state_q == CE_SHIFT && issue_left_q != '0;
+  assign issue = state_q == CE_SHIFT && issue_left_q != '0 && !issued_q;
   assign collect = state_q == CE_SHIFT && kind_q != KIND_FILL && port.out_valid;
   assign shifts_done = state_q == CE_SHIFT && issue_left_q == '0 && (kind_q == KIND_FILL || expect_q == '0);
   assign data_left = load_len_q - data_count_q;
   assign word_bits = int'(data_left) > WORD_W ? CHAIN_LEN_W'(WORD_W) : data_left;
   assign lost = !port.ready && state_q != CE_IDLE && state_q != CE_ACK;
+
+  // one idle cycle after every shift
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_q <= 1'b0;
+    end else begin
+      issued_q <= issue;
+    end
+  end
 
   // bits that left the chain, in shift order
   always_ff @(posedge clk) begin

@@ -74,8 +74,8 @@ module tj_rchain
   assign probe_done = sent_q == expected;
 
   // SHIFTS
-  // A link shift is taken only between commands, so it never meets a clear,
-  // capture or update. Length check shifts stay inside the cluster.
+  // Shifts are a cycle apart, so a collar whose enable is stuck at 1 also
+  // shifts alone and moves the marker. Length check shifts stay inside.
   logic shift_take;
   logic probe_shift;
   logic probe_bit;
@@ -86,7 +86,7 @@ module tj_rchain
   logic out_data_q;
 
   assign shift_take  = shift_i && state_q == RC_IDLE && !cmd_valid_i;
-  assign probe_shift = state_q == RC_PROBE && !probe_done && !close_i;
+  assign probe_shift = state_q == RC_PROBE && !probe_done && !close_i && !chain_en_q;
   assign probe_bit   = sent_q < COUNT_W'(MARKER_W) && CHAIN_MARKER[sent_q[3:0]];
 
   always_ff @(posedge clk) begin
@@ -105,8 +105,8 @@ module tj_rchain
     end
   end
 
-  // The length check's own shifts are counted like link shifts. Its result
-  // is kept in clean_q, and the count restarts for the link's shifts.
+  // Length check shifts are counted like link shifts, with the result kept in
+  // clean_q. A link shift in the cycle after another fails the load.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q  <= '0;
@@ -128,7 +128,7 @@ module tj_rchain
         count_q <= count_q + COUNT_W'(1);
       end
       window_q <= {chain_so_i, window_q[MARKER_W-1:1]};
-      if (watch_q && chain_so_i && count_q < COUNT_W'(length_q)) begin
+      if ((watch_q && chain_so_i && count_q < COUNT_W'(length_q)) || out_valid_q) begin
         clean_q <= 1'b0;
       end
     end

@@ -21,7 +21,7 @@ coverage_off -file "*rtl/tj_diag.sv" -lines 250  // default: reg_state_q <= REG_
 coverage_off -file "*rtl/tj_fuse_seq.sv" -lines 281  // default: state_q <= Q_IDLE;
 coverage_off -file "*rtl/tj_fuse_write.sv" -lines 349-350  // default: begin ... end
 coverage_off -file "*rtl/tj_group_seq.sv" -lines 640  // default: state_q <= ST_IDLE;
-coverage_off -file "*rtl/tj_hub_chain.sv" -lines 286  // default: state_q <= CE_IDLE;
+coverage_off -file "*rtl/tj_hub_chain.sv" -lines 296  // default: state_q <= CE_IDLE;
 coverage_off -file "*rtl/tj_hub_link.sv" -lines 176  // default: state_q <= LS_DRAIN;
 coverage_off -file "*rtl/tj_rchain.sv" -lines 268  // default: state_q <= RC_IDLE;
 coverage_off -file "*rtl/tj_regs.sv" -lines 524  // default: state_q <= ACC_IDLE;

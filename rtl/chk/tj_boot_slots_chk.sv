@@ -49,12 +49,15 @@ module tj_boot_slots_chk
   a_marker_alone :
   assert property (@(posedge clk) disable iff (!rst_n) marker_q != '0 |-> rem_q == '0);
 
-  // Every cluster shifts in the first cycle of a slot, so no slot is empty.
+  // Every cluster has bits to shift when its slot begins, so no slot is empty.
   a_slot_starts :
   assert property (@(posedge clk) disable iff (!rst_n) slot_begin |=> rem_q != '0);
 
   a_shift_after_go :
   assert property (@(posedge clk) disable iff (!rst_n) shift_o != '0 |-> $past(go_i));
+
+  a_shift_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_o != '0 |=> shift_o == '0);
 
 endmodule
 

@@ -146,6 +146,12 @@ module tj_rchain_chk
   assert property (@(posedge clk) disable iff (!rst_n) mg_valid_o |=> !chain_en_o);
   assert property (@(posedge clk) disable iff (!rst_n) mg_valid_o |=> ##1 !chain_en_o);
 
+  // PACING
+  // A collar whose enable is stuck at 1 shifts alone in the idle cycle after
+  // every shift, which breaks the stream check.
+  shift_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_en_o |=> !chain_en_o);
+
   // COMMANDS AND ANSWERS
   logic outstanding_q;
 
