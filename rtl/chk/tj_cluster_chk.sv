@@ -32,7 +32,8 @@ module tj_cluster_chk
     input logic                                       rx_msg_valid,
     input logic        [LINK_OP_W-1:0]                rx_msg_op,
     input logic                                       link_take,
-    input logic                                       chain_shift
+    input logic                                       chain_shift,
+    input logic                                       chain_en_o
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -128,6 +129,14 @@ module tj_cluster_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) cmd_q.mg_op != MG_NONE && !cmd_q.mg_all |->
       int'(cmd_q.mg_mem) < N_MEMS);
+
+  // A collar applies a command the cycle after it is on the bus, and a shift
+  // must not meet a capture, clear or update there. The rule is checked on
+  // the cluster's own enable, so a collar whose enable pin is held by a
+  // fault does not trip it.
+  no_shift_with_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_q.mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE, MG_CLEAR_SHADOW} |=> !chain_en_o);
 
   // GROUP COMPLETION
   logic outstanding_q;
@@ -246,5 +255,6 @@ bind tj_cluster tj_cluster_chk #(
     .rx_msg_valid  (msg_valid),
     .rx_msg_op     (msg_op),
     .link_take     (u_link.take),
-    .chain_shift   (u_rchain.shift_i)
+    .chain_shift   (u_rchain.shift_i),
+    .chain_en_o    (chain_en_o)
 );

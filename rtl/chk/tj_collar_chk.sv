@@ -288,13 +288,6 @@ module tj_collar_chk
   ))
   else $error("tj_collar_chk: more than one management operation in a cycle");
 
-  // The chain controller leaves one cycle between a capture, clear or update
-  // command and any shift.
-  no_shift_with_capture :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(chain_en_i && (mg_capture_all || mg_capture_new || mg_update || mg_clear_shadow)))
-  else $error("tj_collar_chk: chain shift in the cycle of a capture, clear or update");
-
   // A clear leaves the active register and the committed flags alone.
   logic [MAX_SPARE_ROWS-1:0] row_en_q;
   logic [MAX_SPARE_COLS-1:0] col_en_q;
