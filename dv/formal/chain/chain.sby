@@ -1,12 +1,20 @@
+[tasks]
+prove
+enable
+
 [options]
-mode prove
-depth 10
+prove: mode prove
+prove: depth 10
+enable: mode bmc
+enable: depth 58
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+enable: abc bmc3
 
 [script]
-read_slang --top fv_chain -D FORMAL tj_pkg.sv tj_rchain.sv tj_collar.sv fv_chain.sv
+prove: read_slang --top fv_chain -D FORMAL tj_pkg.sv tj_rchain.sv tj_collar.sv fv_chain.sv
+enable: read_slang --top fv_chain -D FORMAL -G ADDR_BITS=9 -G LAYOUT=1 -G ENABLE_FAULTS=1 tj_pkg.sv tj_rchain.sv tj_collar.sv fv_chain.sv
 prep -top fv_chain
 
 [files]

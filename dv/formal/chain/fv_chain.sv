@@ -3,7 +3,9 @@ module fv_chain
   import tj_pkg::*;
 #(
     parameter int ADDR_BITS = 8,
-    parameter int COL_BITS  = 4
+    parameter int COL_BITS = 4,
+    parameter int LAYOUT = 0,  // 1: one spare row and two pads, 2: three pads
+    parameter bit ENABLE_FAULTS = 0
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -27,14 +29,15 @@ module fv_chain
     // stuck chain wire: into collar fault_at, or into the controller for N_MEMS
     input logic                          fault_en,
     input logic        [            1:0] fault_at,
-    input logic                          fault_value
+    input logic                          fault_value,
+    input logic                          fault_enable      // the fault is collar fault_at's chain_en_i
 );
 
   // COLLARS
   // Two spare rows, no spares (pad segment) and one spare column.
   localparam int N_MEMS = 3;
-  localparam int ROWS[N_MEMS] = '{2, 0, 0};
-  localparam int COLS[N_MEMS] = '{0, 0, 1};
+  localparam int ROWS[N_MEMS] = LAYOUT == 2 ? '{0, 0, 0} : LAYOUT == 1 ? '{1, 0, 0} : '{2, 0, 0};
+  localparam int COLS[N_MEMS] = LAYOUT == 0 ? '{0, 0, 1} : '{0, 0, 0};
   localparam int COUNT_W = CHAIN_LEN_W + 1;
 
   // Segment length as the chain layout gives it
@@ -72,9 +75,19 @@ module fv_chain
   logic chain_si;
   logic [N_MEMS:0] chain_link;
   logic [N_MEMS:0] chain_in;  // each wire as the flop behind it sees it
+  logic [N_MEMS-1:0] collar_en;
+  logic wire_fault;
+  logic enable_fault;
+
+  assign wire_fault   = fault_en && !fault_enable;
+  assign enable_fault = fault_en && fault_enable;
 
   for (genvar m = 0; m <= N_MEMS; m++) begin : g_wire
-    assign chain_in[m] = fault_en && int'(fault_at) == m ? fault_value : chain_link[m];
+    assign chain_in[m] = wire_fault && int'(fault_at) == m ? fault_value : chain_link[m];
+  end
+
+  for (genvar m = 0; m < N_MEMS; m++) begin : g_enable
+    assign collar_en[m] = enable_fault && int'(fault_at) == m ? fault_value : chain_en;
   end
 
   tj_rchain u_rchain (
@@ -101,7 +114,9 @@ module fv_chain
   );
 
   // Command bus register as in the cluster: chain commands take the bus over
-  // the sequencer's, which never issues a capture, clear or update.
+  // the sequencer's, which never issues a capture, clear or update. With
+  // stuck enables the sequencer is left out to keep the search short, so
+  // captured contents are zero.
   cmd_t cmd_d;
   cmd_t cmd_q;
 
@@ -110,7 +125,7 @@ module fv_chain
     if (mg_valid) begin
       cmd_d.mg_op  = mg_op;
       cmd_d.mg_all = 1'b1;
-    end else begin
+    end else if (!ENABLE_FAULTS) begin
       cmd_d.mg_op = seq_mg_op;
       cmd_d.mg_all = seq_mg_all;
       cmd_d.mg_mem = seq_mg_mem;
@@ -157,7 +172,7 @@ module fv_chain
         .mem_index_i  (MEM_IDX_W'(m)),
         .cmd_i        (cmd_q),
         .resp_o       (resp),
-        .chain_en_i   (chain_en),
+        .chain_en_i   (collar_en[m]),
         .chain_si_i   (chain_in[m]),
         .chain_so_o   (chain_link[m+1]),
         .repair_done_i(repair_done),
@@ -181,7 +196,7 @@ module fv_chain
 
   // REFERENCE SHIFT REGISTER
   // It shifts with the chain, stuck wire included, knows every bit after a
-  // clear and forgets them all on a capture.
+  // clear and forgets them all on a capture. A stuck enable is not modelled.
   logic [LENGTH-1:0] ref_q;
   logic [LENGTH-1:0] known_q;
   logic [LENGTH-1:0] ref_shift;
@@ -200,7 +215,7 @@ module fv_chain
   always_comb begin
     ref_shift = {ref_q[LENGTH-2:0], chain_si};
     for (int m = 0; m < N_MEMS; m++) begin
-      if (fault_en && int'(fault_at) == m) begin
+      if (wire_fault && int'(fault_at) == m) begin
         ref_shift[position_of(m)] = fault_value;
       end
     end
@@ -227,8 +242,8 @@ module fv_chain
     end
   end
 
-  assign chain_out = fault_en && int'(fault_at) == N_MEMS ? fault_value : ref_q[LENGTH-1];
-  assign out_known = (fault_en && int'(fault_at) == N_MEMS) || known_q[LENGTH-1];
+  assign chain_out = wire_fault && int'(fault_at) == N_MEMS ? fault_value : ref_q[LENGTH-1];
+  assign out_known = !enable_fault && ((wire_fault && int'(fault_at) == N_MEMS) || known_q[LENGTH-1]);
 
   // OUT-STREAM SINCE THE OPEN
   // The count and window restart at every OPEN and again when the capture
@@ -244,6 +259,8 @@ module fv_chain
   logic wiped_q;  // the clear has taken effect
   logic probe_ok_q;
   logic marker_first_q;  // the first 16 bits into the chain were the marker
+  logic link_en_q;  // a link shift in the last cycle
+  logic rushed_q;  // a shift right after a link shift since the OPEN
   logic open_cmd;
   logic capture_sent;
   logic probing;
@@ -255,6 +272,20 @@ module fv_chain
   assign probing = capturing_q && !captured_q;
   assign expected = COUNT_W'(open_length_q) + COUNT_W'(MARKER_W);
   assign stream_ok = !ones_q && window_q == CHAIN_MARKER && count_q == expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_en_q <= 1'b0;
+      rushed_q  <= 1'b0;
+    end else begin
+      link_en_q <= chain_en && !probing;
+      if (open_cmd) begin
+        rushed_q <= 1'b0;
+      end else if (chain_en && link_en_q) begin
+        rushed_q <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -319,10 +350,18 @@ module fv_chain
   logic open_answer;
   logic length_right;
 
-  assign update_rule = window_q == CHAIN_MARKER && count_q == expected && (captured_q ? probe_ok_q : !ones_q);
+  assign update_rule = window_q == CHAIN_MARKER && count_q == expected && !rushed_q &&
+      (captured_q ? probe_ok_q : !ones_q);
   assign update_answer = answer_valid && answer.cmd == LCH_UPDATE;
   assign open_answer = answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW};
   assign length_right = 32'(open_length_q) == LENGTH && !fault_en;
+
+  // A stuck-at-1 enable shortens the chain, so an L that is wrong by the
+  // same amount hides it. Such a pair of faults is left out, and with a
+  // stuck enable the length properties are stated for the right L.
+  logic single_fault;
+
+  assign single_fault = !enable_fault || 32'(open_length_q) == LENGTH;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -344,6 +383,8 @@ module fv_chain
   logic fault_en_q;
   logic [1:0] fault_at_q;
   logic fault_value_q;
+  logic fault_enable_q;
+  logic taken_past_q;  // the controller took a link shift
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
@@ -356,13 +397,16 @@ module fv_chain
     fault_en_q <= fault_en;
     fault_at_q <= fault_at;
     fault_value_q <= fault_value;
+    fault_enable_q <= fault_enable;
+    taken_past_q <= rst_n && shift && idle && !cmd_valid;
   end
 
   // ENVIRONMENT
   // The link passes a chain command only while the controller is idle. A
   // close comes with a link restart, after which the cluster takes nothing
   // until the hub has seen its UP_READY, so no command or shift follows in
-  // the next three cycles. A stuck wire changes only during a reset.
+  // the next three cycles. A stuck wire or enable changes only during a
+  // reset, and a stuck enable is placed only where the build asks for it.
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
@@ -373,7 +417,19 @@ module fv_chain
     end
     assume (!(seq_mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE, MG_COMMIT, MG_CLEAR_SHADOW}));
     if (!init_q && rst_n && rst_n_past_q) begin
-      assume (fault_en == fault_en_q && fault_at == fault_at_q && fault_value == fault_value_q);
+      assume (fault_en == fault_en_q && fault_at == fault_at_q && fault_value == fault_value_q &&
+              fault_enable == fault_enable_q);
+    end
+    assume (ENABLE_FAULTS || !fault_enable);
+    assume (!fault_enable || int'(fault_at) < N_MEMS);
+    // With stuck enables the link's shifts of a load come exactly two
+    // cycles apart. A shift right after another fails by the proved update
+    // rule, and longer pauses are the case the specification leaves open.
+    if (ENABLE_FAULTS) begin
+      assume (!(taken_past_q && shift));
+      if (open_q && !probing && count_q != '0 && count_q < expected && !taken_past_q && !cmd_valid) begin
+        assume (shift);
+      end
     end
   end
 
@@ -431,7 +487,7 @@ module fv_chain
 
   always_comb begin
     zero_prefix = COUNT_W'(LENGTH);
-    if (fault_en) begin
+    if (wire_fault) begin
       zero_prefix = COUNT_W'(LENGTH - position_of(N_MEMS));
       for (int m = 0; m < N_MEMS; m++) begin
         if (int'(fault_at) == m) begin
@@ -468,7 +524,7 @@ module fv_chain
   always_comb begin
     ref_ok = known_q == '1;
     for (int p = 0; p < LENGTH; p++) begin
-      if (!fault_en) begin
+      if (!wire_fault) begin
         if (COUNT_W'(p) >= count) begin
           ref_ok &= !ref_q[p];
         end else if (count - 1 - COUNT_W'(p) < COUNT_W'(MARKER_W) && marker_first_q) begin
@@ -486,27 +542,30 @@ module fv_chain
     for (int j = 0; j < MARKER_W; j++) begin
       if (count < COUNT_W'(j + 1) || count - COUNT_W'(j + 1) < zero_prefix) begin
         window_ok &= !u_rchain.window_q[MARKER_W-1-j];
-      end else if (fault_en) begin
+      end else if (wire_fault) begin
         window_ok &= u_rchain.window_q[MARKER_W-1-j] == fault_value;
       end
     end
-    clean_ok = u_rchain.clean_q == !(count > zero_prefix && COUNT_W'(open_length_q) > zero_prefix
-                                     && (fault_en ? fault_value : 1'b1));
+    clean_ok = u_rchain.clean_q == !(rushed_q || (count > zero_prefix && COUNT_W'(open_length_q) > zero_prefix
+                                     && (wire_fault ? fault_value : 1'b1)));
   end
 
+  // The aids describe a chain without a stuck enable, and the enable task
+  // needs none.
   always_comb begin
-    if (rst_n && !init_q) begin
+    if (rst_n && !init_q && !ENABLE_FAULTS) begin
       h_chain_bits : assert (((chain_bits ^ ref_q) & known_q) == '0);
       h_capture : assert (capture_seen == {N_MEMS{capture_q}});
       h_clear : assert (clear_seen == {N_MEMS{clear_q}});
       h_update_seen : assert (update_seen == {N_MEMS{1'b0}} || update_seen == {N_MEMS{1'b1}});
       h_length : assert (u_rchain.length_q == open_length_q);
+      h_link_shift : assert (u_rchain.out_valid_q == link_en_q && (!probing || !rushed_q));
       h_count :
       assert (capture_sent ? (count == '0 && u_rchain.window_q == '0) :
                              (count == count_q && u_rchain.window_q == window_q));
       h_clean :
       assert (u_rchain.watch_q == !(captured_q || capture_sent) &&
-              u_rchain.clean_q == (captured_q ? probe_ok_q : capture_sent ? stream_ok : !ones_q));
+              u_rchain.clean_q == (captured_q ? probe_ok_q && !rushed_q : capture_sent ? stream_ok : !ones_q && !rushed_q));
       h_open : assert (u_rchain.open_q == (open_q || st_drain || st_check));
       h_drain : assert (!(st_drain || st_check) || u_rchain.cmd_q == LCH_UPDATE);
       h_quiet : assert (st_idle || st_probe || !chain_en);
@@ -521,7 +580,7 @@ module fv_chain
       h_clear_way :
       assert (!st_clear || (capturing_q && !captured_q && !wiped_q && count == '0 && u_rchain.watch_q &&
                             u_rchain.clean_q && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW}));
-      h_fresh : assert (!fresh || (ref_ok && window_ok && (!(fault_en || marker_first_q) || clean_ok)));
+      h_fresh : assert (!fresh || (ref_ok && window_ok && (!(wire_fault || marker_first_q) || clean_ok)));
       h_settled : assert (u_rchain.watch_q || !u_rchain.clean_q || length_right);
       h_plain :
       assert (capturing_q || !((u_rchain.open_q && !st_mg) || (st_mg && u_rchain.cmd_q == LCH_UPDATE) ||
@@ -560,21 +619,27 @@ module fv_chain
       a_chain_length : assert (!out_known || chain_in[N_MEMS] == chain_out);
       a_no_shift_after_mg : assert (!rst_n_past_q || !mg_past_q || !chain_en);
       a_update_checked : assert (!(mg_valid && mg_op == MG_UPDATE) || (update_rule && !update_refused_q));
+      if (mg_valid && mg_op == MG_UPDATE && (capturing_q || marker_first_q) && single_fault) begin
+        a_update_sent_length : assert (length_right);
+      end
       a_open_cleared :
       assert (!(answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}) ||
               cleared_q);
       if (update_answer) begin
         a_update_refused : assert (answer.refused == update_refused_q);
         a_update_marker : assert (answer.refused || answer.marker_ok == update_rule);
-        if (answer.marker_ok && (capturing_q || marker_first_q)) begin
+        if (answer.marker_ok && (capturing_q || marker_first_q) && single_fault) begin
           a_update_length : assert (length_right);
         end
       end
       if (open_answer) begin
         a_open_marker : assert (captured_q && answer.marker_ok == probe_ok_q);
-        if (answer.marker_ok) begin
+        if (answer.marker_ok && single_fault) begin
           a_open_length : assert (length_right);
         end
+      end
+      if (probing && chain_en) begin
+        a_probe_paced : assert (!rst_n_past_q || !chain_en_past_q);
       end
       a_out_follows :
       assert (!rst_n_past_q || out_valid == (chain_en_past_q && !probe_past_q) &&
@@ -589,7 +654,11 @@ module fv_chain
       c_open_found : cover (open_answer && answer.marker_ok);
       c_open_short : cover (open_answer && !answer.marker_ok && 32'(open_length_q) > LENGTH && !fault_en);
       c_open_long : cover (open_answer && !answer.marker_ok && 32'(open_length_q) < LENGTH && !fault_en);
-      c_open_stuck : cover (open_answer && !answer.marker_ok && 32'(open_length_q) == LENGTH && fault_en);
+      c_open_stuck : cover (open_answer && !answer.marker_ok && 32'(open_length_q) == LENGTH && wire_fault);
+      c_open_enable : cover (open_answer && !answer.marker_ok && 32'(open_length_q) == LENGTH && enable_fault);
+      c_update_enable :
+      cover (update_answer && !answer.refused && !capturing_q && marker_first_q && count_q == expected &&
+             32'(open_length_q) == LENGTH && enable_fault);
       c_update_short :
       cover (update_answer && !answer.refused && !capturing_q && marker_first_q && count_q == expected &&
              32'(open_length_q) > LENGTH);
@@ -611,7 +680,7 @@ module fv_chain
   s_fault_static :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 $stable(fault_en) && $stable(fault_at) && $stable(
       fault_value
-  ));
+  ) && $stable(fault_enable));
 
   s_chain_length :
   assert property (@(posedge clk) disable iff (!rst_n) out_known |-> chain_in[N_MEMS] == chain_out);
@@ -628,11 +697,16 @@ module fv_chain
   assert property (@(posedge clk) disable iff (!rst_n) update_answer && !answer.refused |-> answer.marker_ok == update_rule);
   s_update_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_answer && answer.marker_ok && (capturing_q || marker_first_q) |-> length_right);
+      update_answer && answer.marker_ok && (capturing_q || marker_first_q) && single_fault |-> length_right);
+  s_update_sent_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mg_valid && mg_op == MG_UPDATE && (capturing_q || marker_first_q) && single_fault |-> length_right);
   s_open_marker :
   assert property (@(posedge clk) disable iff (!rst_n) open_answer |-> captured_q && answer.marker_ok == probe_ok_q);
   s_open_length :
-  assert property (@(posedge clk) disable iff (!rst_n) open_answer && answer.marker_ok |-> length_right);
+  assert property (@(posedge clk) disable iff (!rst_n) open_answer && answer.marker_ok && single_fault |-> length_right);
+  s_probe_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 probing && chain_en |-> !$past(chain_en));
   s_out_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       ##1 out_valid == ($past(chain_en) && !$past(probing && chain_en)) && out_data == (out_valid && $past(chain_in[N_MEMS])));

@@ -31,6 +31,8 @@ module tb_formal;
   logic [1:0] chain_fault_at;
   logic chain_fault_value;
 
+  // A stuck enable is left to the proof, because the collar's own checker
+  // rejects a shift next to a management command.
   fv_chain u_chain (
       .clk         (clk),
       .rst_n       (chain_rst_n),
@@ -51,7 +53,8 @@ module tb_formal;
       .repair_done (1'b1),
       .fault_en    (chain_fault_en),
       .fault_at    (chain_fault_at),
-      .fault_value (chain_fault_value)
+      .fault_value (chain_fault_value),
+      .fault_enable(1'b0)
   );
 
   int updates_passed = 0;
@@ -74,13 +77,16 @@ module tb_formal;
     @(negedge clk);
   endtask
 
+  // Shifts are a cycle apart, with an occasional longer pause.
   task automatic chain_shifts(int count, bit zeros);
     for (int k = 0; k < count; k++) begin
       chain_shift = 1'b1;
       chain_shift_data = k < MARKER_W ? CHAIN_MARKER[k] : (zeros ? 1'b0 : 1'($urandom));
       @(negedge clk);
+      chain_shift = 1'b0;
+      chain_shift_data = 1'b0;
+      repeat ($urandom_range(0, 7) == 0 ? $urandom_range(2, 5) : 1) @(negedge clk);
     end
-    chain_shift = 1'b0;
   endtask
 
   task automatic chain_writes();
