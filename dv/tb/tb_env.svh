@@ -186,14 +186,15 @@ class tb_env;
     if (!up && chain) links.down_shift_drop[cluster] <= 1'b0;
   endtask
 
-  // A fault at the output of collar at, by default the last one, so at chain_so_i. Extra flops
-  // start at zero.
+  // A fault at the output of collar at, by default the last one, so at chain_so_i, or on its
+  // chain_en_i. Extra flops start at zero.
   function void chain_fault(int cluster, tb_chain_fault_e fault, bit stuck = 0, int at = N_MEMS - 1, int extra = 1);
     links.chain_at[cluster] = at;
     links.chain_stuck_on[cluster] = fault == CHAIN_BROKEN;
     links.chain_stuck[cluster] = stuck;
     links.chain_bypass[cluster] = fault == CHAIN_BYPASS;
     links.chain_extra[cluster] = fault == CHAIN_EXTRA_FLOP ? extra : 0;
+    links.chain_enable_on[cluster] = fault == CHAIN_ENABLE_STUCK;
   endfunction
 
   task idle(int cycles);

@@ -22,7 +22,8 @@ package tb_env_pkg;
     CHAIN_INTACT,
     CHAIN_BROKEN,  // stuck at the output of a collar
     CHAIN_EXTRA_FLOP,  // flops the type table does not count
-    CHAIN_BYPASS  // a collar left out
+    CHAIN_BYPASS,  // a collar left out
+    CHAIN_ENABLE_STUCK  // shift enable of one collar held
   } tb_chain_fault_e;
 
 `include "tb_apb_agent.svh"

@@ -27,6 +27,7 @@ interface tb_link_if (
   logic       chain_stuck[MAX_CLUSTERS];
   logic       chain_bypass[MAX_CLUSTERS];  // collar chain_at left out of the chain
   int         chain_extra[MAX_CLUSTERS];  // shift flops added after the collar
+  logic       chain_enable_on[MAX_CLUSTERS];  // chain_en_i of collar chain_at held at chain_stuck
 
   // The stage counts are read here and not in tb_top, because two initial
   // blocks at time zero run in no fixed order.
@@ -53,6 +54,7 @@ interface tb_link_if (
       chain_stuck[c] = 1'b0;
       chain_bypass[c] = 1'b0;
       chain_extra[c] = 0;
+      chain_enable_on[c] = 1'b0;
     end
   end
 endinterface

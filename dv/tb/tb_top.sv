@@ -245,8 +245,9 @@ module tb_top;
     );
 
     // CHAIN FAULTS
-    // One fault at a time, at the output of collar chain_at. The extra flops stand for shadow
-    // flops that the type table does not count, so they reset and clear as a collar's do.
+    // One fault at a time, at the output or the shift enable of collar chain_at. The extra flops
+    // stand for shadow flops that the type table does not count, so they reset and clear as a
+    // collar's do.
     always @(posedge clk)
       if (!cluster_rst_n[c] || links.chain_extra[c] == 0 || cmd_q.mg_op == MG_CLEAR_SHADOW) extra_q <= '0;
       else if (chain_en) extra_q <= {extra_q[CHAIN_EXTRA_MAX-2:0], collar_so[links.chain_at[c]]};
@@ -283,10 +284,12 @@ module tb_top;
       logic [MAX_SPARE_COLS-1:0][BIT_W-1:0] rc_bit;
       logic [WIDTH-1:0]                     func_rdata;
       logic                                 in_group;
+      logic                                 collar_chain_en;
 
       tb_func_if func (clk);
 
       assign func.rdata = DATA_W'(func_rdata);
+      assign collar_chain_en = links.chain_enable_on[c] && links.chain_at[c] == m ? links.chain_stuck[c] : chain_en;
       always_comb begin
         in_group = 1'b0;
         for (int k = 0; k < LANES; k++)
@@ -306,7 +309,7 @@ module tb_top;
           .mem_index_i(MEM_IDX_W'(m)),
           .cmd_i(cluster_cmd[c]),
           .resp_o(resp[m]),
-          .chain_en_i(chain_en),
+          .chain_en_i(collar_chain_en),
           .chain_si_i(chain[m]),
           .chain_so_o(collar_so[m]),
           .repair_done_i(repair_done),
