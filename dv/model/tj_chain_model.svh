@@ -14,6 +14,8 @@ class tj_chain_model;
   int segment_bit[$];  // bit of the owner's segment
   int stuck_at = -1;  // cell whose input is held at stuck_value, cells.size() for chain_so_i
   bit stuck_value;
+  int enable_held = -1;  // collar whose chain_en_i is held at enable_value
+  bit enable_value;
 
   // WIRING
   function void build(type_entry_t collars[$], int length);
@@ -23,6 +25,7 @@ class tj_chain_model;
     owner.delete();
     segment_bit.delete();
     stuck_at = -1;
+    enable_held = -1;
     foreach (collars[m]) begin
       int bits = int'(seg_len_of(collars[m]));
       for (int b = bits - 1; b >= 0; b--) begin
@@ -63,6 +66,11 @@ class tj_chain_model;
     stuck_value = value;
   endfunction
 
+  function void hold_enable(int m, bit value);
+    enable_held = m;
+    enable_value = value;
+  endfunction
+
   function int wired_length();
     return cells.size();
   endfunction
@@ -76,6 +84,8 @@ class tj_chain_model;
     other.segment_bit = segment_bit;
     other.stuck_at = stuck_at;
     other.stuck_value = stuck_value;
+    other.enable_held = enable_held;
+    other.enable_value = enable_value;
     return other;
   endfunction
 
@@ -116,11 +126,15 @@ class tj_chain_model;
   endfunction
 
   // SHIFTS
+  // Shifts come back to back here. A collar whose enable is held at 1 then moves with the
+  // others, and one held at 0 keeps its bits and drives its bit 0 for ever.
   function bit shift(bit in);
     int last = cells.size() - 1;
     bit out = stuck_at == cells.size() ? stuck_value : cells[last];
-    for (int k = last; k >= 1; k--) cells[k] = stuck_at == k ? stuck_value : cells[k-1];
-    if (cells.size() != 0) cells[0] = stuck_at == 0 ? stuck_value : in;
+    bit frozen = enable_held >= 0 && !enable_value;
+    for (int k = last; k >= 1; k--)
+      if (!(frozen && owner[k] == enable_held)) cells[k] = stuck_at == k ? stuck_value : cells[k-1];
+    if (cells.size() != 0 && !(frozen && owner[0] == enable_held)) cells[0] = stuck_at == 0 ? stuck_value : in;
     return out;
   endfunction
 
@@ -141,6 +155,13 @@ class tj_chain_model;
     return 1;
   endfunction
 
+  // A collar with its shift enable held fails every check, whatever the stream shows. Held at
+  // 1 it passes the stream rules while the shifts come back to back, and the cluster must still
+  // refuse it.
+  function bit load_ok(bit out[$], bit cleared = 1);
+    return stream_ok(out, length, cleared) && enable_held < 0;
+  endfunction
+
   // The cluster's own check before a capture: clear, then L+16 shifts of the marker and zeros.
   function bit length_check();
     bit zeros[$];
@@ -148,7 +169,7 @@ class tj_chain_model;
     for (int k = 0; k < length; k++) zeros.push_back(1'b0);
     clear_shadow();
     shift_load(zeros, out);
-    return stream_ok(out, length);
+    return load_ok(out);
   endfunction
 
   // OPEN kinds of the link (LCH_OPEN, LCH_OPEN_ALL, LCH_OPEN_NEW). The result is the marker_ok
