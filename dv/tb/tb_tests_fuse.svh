@@ -264,34 +264,42 @@ class tb_fuse_test extends tb_test;
   endfunction
 
   // RANDOM PASSES
+  function void spare_memories(ref int list[$]);
+    list.delete();
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) begin
+        type_entry_t e = env.entry_of(tb_env::number(c, m));
+        if (e.spare_rows != 0 || e.spare_cols != 0) list.push_back(tb_env::number(c, m));
+      end
+  endfunction
+
+  // One spare drawn on one of the candidates. Returns 0 when it is already enabled.
+  function bit add_spare(int candidates[$], ref repair_state_t states[int]);
+    int num = candidates[$urandom_range(candidates.size() - 1)];
+    type_entry_t e = env.entry_of(num);
+    repair_state_t st = states.exists(num) ? states[num] : '0;
+    int spares = int'(e.spare_rows) + int'(e.spare_cols);
+    int pick = $urandom_range(spares - 1);
+    if (pick < int'(e.spare_rows)) begin
+      if (st.row_en[pick]) return 0;
+      st.row_en[pick] = 1'b1;
+      st.row_addr[pick] = ROW_W'($urandom_range(row_count(e) - 1));
+    end else begin
+      pick -= int'(e.spare_rows);
+      if (st.col_en[pick]) return 0;
+      st.col_en[pick] = 1'b1;
+      st.col_bit[pick] = BIT_W'($urandom_range(int'(e.width) - 1));
+    end
+    states[num] = st;
+    return 1;
+  endfunction
+
   // New spares on memories that have them, about count records in all.
   function void random_spares(int count, ref repair_state_t states[int]);
     int candidates[$];
     states.delete();
-    for (int c = 0; c < N_CLUSTERS; c++)
-      for (int m = 0; m < N_MEMS; m++) begin
-        type_entry_t e = env.entry_of(tb_env::number(c, m));
-        if (e.spare_rows != 0 || e.spare_cols != 0) candidates.push_back(tb_env::number(c, m));
-      end
-    for (int tries = 0; tries < 20 * count && count > 0; tries++) begin
-      int num = candidates[$urandom_range(candidates.size() - 1)];
-      type_entry_t e = env.entry_of(num);
-      repair_state_t st = states.exists(num) ? states[num] : '0;
-      int spares = int'(e.spare_rows) + int'(e.spare_cols);
-      int pick = $urandom_range(spares - 1);
-      if (pick < int'(e.spare_rows)) begin
-        if (st.row_en[pick]) continue;
-        st.row_en[pick] = 1'b1;
-        st.row_addr[pick] = ROW_W'($urandom_range(row_count(e) - 1));
-      end else begin
-        pick -= int'(e.spare_rows);
-        if (st.col_en[pick]) continue;
-        st.col_en[pick] = 1'b1;
-        st.col_bit[pick] = BIT_W'($urandom_range(int'(e.width) - 1));
-      end
-      states[num] = st;
-      count--;
-    end
+    spare_memories(candidates);
+    for (int tries = 0; tries < 20 * count && count > 0; tries++) if (add_spare(candidates, states)) count--;
   endfunction
 
   // Up to four passes of random records, the later ones partly naming spares of earlier ones.
@@ -304,6 +312,33 @@ class tb_fuse_test extends tb_test;
       store.records_of(states, records);
       if (store.append(records) < 0) $display("[%0d] pass %0d of %0d records does not fit", cycle, p, records.size());
     end
+  endfunction
+
+  // Spares drawn until the records that the store writes for them number exactly count.
+  function void random_records(int count, ref repair_state_t states[int]);
+    int candidates[$];
+    tj_fuse_record_t records[$];
+    states.delete();
+    spare_memories(candidates);
+    for (int tries = 0; tries < 100 * count && records.size() < count; tries++)
+      if (add_spare(candidates, states)) store.records_of(states, records);
+  endfunction
+
+  // Passes of total records in all, shared out as evenly as they divide, and the count checked
+  // against the walk of the image.
+  function void record_passes(int total, int count, string test);
+    for (int p = 0; p < count; p++) begin
+      repair_state_t states[int];
+      tj_fuse_record_t records[$];
+      int share = (total + count - 1 - p) / count;
+      random_records(share, states);
+      store.records_of(states, records);
+      if (store.append(records) < 0) $display("[%0d] pass %0d of %0d records does not fit", cycle, p, records.size());
+    end
+    $display("[%0d] %s: %0d records in %0d valid passes", cycle, test, store.valid_records(), store.valid_passes());
+    env.check(store.valid_records() == total && store.valid_passes() == count,
+              $sformatf("%0d records in %0d valid passes prepared, expected %0d in %0d", store.valid_records(),
+                        store.valid_passes(), total, count));
   endfunction
 
   // Every enabled memory of the configuration, small ones only, as the flow tests use.
@@ -397,9 +432,8 @@ class test_boot_accept extends tb_fuse_test;
     void'($value$plusargs("records=%d", total));
     process::self().srandom(env.seed);
     new_store();
-    random_passes(total, 4);
+    record_passes(total, 4, "boot_accept");
     preset(store.image);
-    env.check(store.valid_passes() == 4, $sformatf("%0d valid passes prepared", store.valid_passes()));
 
     boot(done, 4 * BOOT_LIMIT, 4, 1);
     if (!done) return;
@@ -427,15 +461,17 @@ class test_boot_reset extends tb_fuse_test;
     bit done;
     repair_state_t merged[int];
     int reference_cycles;
+    int total = N_CLUSTERS * N_MEMS > 100 ? 150 : 40;
     int fractions[$] = '{30, 60, 80, 95, 99};
     int pulses[$] = '{1, 4, 9, 2, 6};
 
     require_fuse(ok);
     if (!ok) return;
     wait_boot();
+    void'($value$plusargs("records=%d", total));
     process::self().srandom(env.seed);
     new_store();
-    random_passes(N_CLUSTERS * N_MEMS > 100 ? 150 : 40, 3);
+    record_passes(total, 3, "boot_reset");
     preset(store.image);
     store.merge(merged);
 
