@@ -15,6 +15,7 @@ package tb_tests_pkg;
 `include "tb_tests_regs.svh"
 `include "tb_tests_chain.svh"
 `include "tb_tests_length.svh"
+`include "tb_tests_enable.svh"
 `include "tb_tests_sched.svh"
 `include "tb_jtag_driver.svh"
 `include "tb_jtag_bitbang.svh"
@@ -200,6 +201,18 @@ package tb_tests_pkg;
         end
         "boot_chain_length": begin
           test_boot_chain_length t = new();
+          test = t;
+        end
+        "enable_stuck": begin
+          test_enable_stuck t = new();
+          test = t;
+        end
+        "fuse_enable_stuck": begin
+          test_fuse_enable_stuck t = new();
+          test = t;
+        end
+        "boot_enable_stuck": begin
+          test_boot_enable_stuck t = new();
           test = t;
         end
         "fuse_chain_mismatch": begin
