@@ -51,6 +51,20 @@ class tb_enable_test extends tb_length_test;
     if (!tj_chain_model::stream_ok(out, chain.length, command == LCH_OPEN)) passes = 0;
     env.check(passes, $sformatf("%s, %s: the stream rules alone would fail it, so the case proves nothing", label,
                                 when));
+    if (command == LCH_OPEN) check_no_marker(data, when);
+  endfunction
+
+  // After a plain OPEN whose shifts pause, a collar held at 1 can pass the check only when the
+  // data repeats the marker, so such data would leave the outcome open.
+  function void check_no_marker(bit data[$], string when);
+    for (int k = 0; k + 16 <= data.size(); k++) begin
+      bit same = 1;
+      for (int b = 0; b < 16; b++) if (data[k+b] != tj_chain_model::MARKER[b]) same = 0;
+      if (same) begin
+        env.fail($sformatf("%s, %s: the data holds the marker at bit %0d, so the check need not fail", label, when, k));
+        return;
+      end
+    end
   endfunction
 
   // NEW SPARES
