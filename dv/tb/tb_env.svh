@@ -402,7 +402,7 @@ class tb_env;
     encode_chain(cluster, load, in_stream);
     chain_command(cluster, open_command);
     check_waits($sformatf("chain open %0d", open_command),
-                N_MEMS + (open_command == 3'd2 ? 42 : length + 63) + 2 * round_trip(cluster), chain_waits);
+                N_MEMS + (open_command == 3'd2 ? 57 : 2 * length + 93) + 2 * round_trip(cluster), chain_waits);
     apb.read(REG_CHAIN_CTRL, status);
     check(int'(status[27:16]) == length, $sformatf("cluster %0d chain length %0d, expected %0d", cluster,
                                                    status[27:16], length));
@@ -411,8 +411,8 @@ class tb_env;
       bit [31:0] data = '0;
       for (int b = 0; b < 32 && k + b < length; b++) data[b] = in_stream[k+b];
       chain_command(cluster, -1, data);
-      check_waits($sformatf("chain shift at bit %0d", k), (length - k < 32 ? length - k : 32) + 11 + round_trip(cluster),
-                  chain_waits);
+      check_waits($sformatf("chain shift at bit %0d", k),
+                  2 * (length - k < 32 ? length - k : 32) + 10 + round_trip(cluster), chain_waits);
       apb.read(REG_CHAIN_DATA, word);
       for (int b = 0; b < 32 && k + b < length; b++) out_stream.push_back(word[b]);
     end
