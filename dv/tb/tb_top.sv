@@ -263,6 +263,10 @@ module tb_top;
       end
     end
 
+    // CHAIN SHIFT SPACING
+    hub_shift_spacing : assert property (@(posedge clk) disable iff (!hub_rst_n) link_dn_valid[c][1] |=> !link_dn_valid[c][1]);
+    cluster_shift_spacing : assert property (@(posedge clk) disable iff (!cluster_rst_n[c]) chain_en |=> !chain_en);
+
     always @(posedge clk) cmd_q <= cluster_cmd[c];
     always @(posedge clk) tb_env_pkg::cmd_now[c] = cluster_cmd[c];
 
