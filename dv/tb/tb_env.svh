@@ -186,14 +186,15 @@ class tb_env;
     if (!up && chain) links.down_shift_drop[cluster] <= 1'b0;
   endtask
 
-  // A fault at the output of collar at, by default the last one, so at chain_so_i. Extra flops
-  // start at zero.
+  // A fault at the output of collar at, by default the last one, so at chain_so_i, or on its
+  // chain_en_i. Extra flops start at zero.
   function void chain_fault(int cluster, tb_chain_fault_e fault, bit stuck = 0, int at = N_MEMS - 1, int extra = 1);
     links.chain_at[cluster] = at;
     links.chain_stuck_on[cluster] = fault == CHAIN_BROKEN;
     links.chain_stuck[cluster] = stuck;
     links.chain_bypass[cluster] = fault == CHAIN_BYPASS;
     links.chain_extra[cluster] = fault == CHAIN_EXTRA_FLOP ? extra : 0;
+    links.chain_enable_on[cluster] = fault == CHAIN_ENABLE_STUCK;
   endfunction
 
   task idle(int cycles);
@@ -401,7 +402,7 @@ class tb_env;
     encode_chain(cluster, load, in_stream);
     chain_command(cluster, open_command);
     check_waits($sformatf("chain open %0d", open_command),
-                N_MEMS + (open_command == 3'd2 ? 42 : length + 63) + 2 * round_trip(cluster), chain_waits);
+                N_MEMS + (open_command == 3'd2 ? 57 : 2 * length + 93) + 2 * round_trip(cluster), chain_waits);
     apb.read(REG_CHAIN_CTRL, status);
     check(int'(status[27:16]) == length, $sformatf("cluster %0d chain length %0d, expected %0d", cluster,
                                                    status[27:16], length));
@@ -410,8 +411,8 @@ class tb_env;
       bit [31:0] data = '0;
       for (int b = 0; b < 32 && k + b < length; b++) data[b] = in_stream[k+b];
       chain_command(cluster, -1, data);
-      check_waits($sformatf("chain shift at bit %0d", k), (length - k < 32 ? length - k : 32) + 11 + round_trip(cluster),
-                  chain_waits);
+      check_waits($sformatf("chain shift at bit %0d", k),
+                  2 * (length - k < 32 ? length - k : 32) + 10 + round_trip(cluster), chain_waits);
       apb.read(REG_CHAIN_DATA, word);
       for (int b = 0; b < 32 && k + b < length; b++) out_stream.push_back(word[b]);
     end
