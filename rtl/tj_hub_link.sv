@@ -54,6 +54,7 @@ module tj_hub_link
   logic                           sync_sent;
   logic                           ready_seen;
   logic                           hello_seen;
+  logic                           timeout;  // an owed answer waited LINK_TIMEOUT cycles
   logic                           lost;  // answer every outstanding request as refused
 
   // UPSTREAM
@@ -131,7 +132,7 @@ module tj_hub_link
   assign ready = state_q == LS_READY;
   assign ready_seen = msg_valid && msg_op == UP_READY && state_q == LS_WAIT && ready_msg.epoch == epoch_q;
   assign hello_seen = msg_valid && msg_op == UP_HELLO && ready;
-  assign lost = !ready || hello_seen;
+  assign lost = !ready || hello_seen || timeout;
   assign mark_all = ready_seen;
 
   always_ff @(posedge clk) begin
@@ -167,7 +168,7 @@ module tj_hub_link
         end
 
         LS_READY: begin
-          if (hello_seen) begin
+          if (hello_seen || timeout) begin
             state_q <= LS_SYNC;
             epoch_q <= epoch_q + EPOCH_W'(1);
           end
@@ -272,7 +273,7 @@ module tj_hub_link
     if (send_ready) begin
       if (state_q == LS_SYNC) begin
         sync_pick = 1'b1;
-      end else if (!ready || hello_seen) begin
+      end else if (lost) begin
         // nothing but SYNC
       end else if (abort_pend_q) begin
         abort_pick = 1'b1;
@@ -469,6 +470,45 @@ module tj_hub_link
   assign chain.out_data      = out_data;
   assign chain.ready         = ready;
 
+  // ANSWER TIME-OUT
+  // A cluster held in reset sends UP_HELLO only when its reset ends, so a
+  // result read, chain command or chain bit it owes is given up after
+  // LINK_TIMEOUT cycles without an answer, and the link is lost as at an
+  // UP_HELLO. Any answer restarts the count.
+  localparam int WAIT_W = $clog2(LINK_TIMEOUT);
+  localparam int OWED_W = $clog2(2 * LINK_STAGES_MAX + 8) + 1;  // a round trip of shifts, with room
+
+  logic [OWED_W-1:0] bits_owed_q;  // chain bits still to come back
+  logic [WAIT_W-1:0] wait_q;
+  logic              owed;
+  logic              answered;
+
+  assign owed = result_q != RQ_IDLE || chain_q != RQ_IDLE || bits_owed_q != '0;
+  assign answered = got_result || got_chain || chain.out_valid;
+  assign timeout = ready && owed && !answered && wait_q == WAIT_W'(LINK_TIMEOUT - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bits_owed_q <= '0;
+      wait_q      <= '0;
+    end else begin
+      if (!ready) begin
+        bits_owed_q <= '0;
+      end else begin
+        // The count stops at its top, because a cluster in reset returns none
+        // of a long stream.
+        bits_owed_q <= bits_owed_q + OWED_W'(chain.shift && !(&bits_owed_q)) -
+            OWED_W'(chain.out_valid && bits_owed_q != '0);
+      end
+
+      if (!ready || !owed || answered) begin
+        wait_q <= '0;
+      end else begin
+        wait_q <= wait_q + WAIT_W'(1);
+      end
+    end
+  end
+
   // RELEASE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -497,8 +537,8 @@ module tj_hub_link
   net_status_t       status_q;
   logic        [5:0] done_count;
 
-  assign fault_event = ready && (rx_fault || hello_seen || got_fault || done_fault || result_fault || chain_fault ||
-      (msg_valid && msg_op == UP_READY));
+  assign fault_event = ready && (rx_fault || hello_seen || timeout || got_fault || done_fault || result_fault ||
+      chain_fault || (msg_valid && msg_op == UP_READY));
 
   always_comb begin
     done_count = '0;
@@ -516,7 +556,7 @@ module tj_hub_link
     end else begin
       error_q <= fault_event;
 
-      status_q.ready <= ready && !hello_seen || ready_seen;
+      status_q.ready <= ready && !lost || ready_seen;
       status_q.running <= group_q != RQ_IDLE || launch.launch;
       if (fault_event) begin
         status_q.fault <= 1'b1;

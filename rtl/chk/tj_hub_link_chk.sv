@@ -26,7 +26,11 @@ module tj_hub_link_chk
     // upstream messages as the port decodes them
     input logic                          msg_valid,
     input up_op_e                        msg_op,
-    input logic       [     EPOCH_W-1:0] msg_epoch
+    input logic       [     EPOCH_W-1:0] msg_epoch,
+    // answer time-out
+    input logic                          chain_bit,      // a chain bit came back
+    input logic                          bits_owed,
+    input logic                          timeout
 );
 
   down_op_e beat_op;
@@ -94,6 +98,56 @@ module tj_hub_link_chk
   a_no_shift_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n) dn_valid[LINK_VALID_SHIFT] |-> $past(answered_q));
 
+  // ANSWER TIME-OUT
+  // Each owed answer is aged here apart from the port's own count. A live
+  // cluster answers within LINK_WAIT_MAX, and the time-out comes only once
+  // some answer has been owed for LINK_TIMEOUT - 1 cycles, so it never meets
+  // an answer that a live cluster still gives.
+  if (LINK_TIMEOUT <= LINK_WAIT_MAX) begin : g_bad_timeout
+    $error(
+        "tj_hub_link_chk: LINK_TIMEOUT %0d not above LINK_WAIT_MAX %0d", LINK_TIMEOUT, LINK_WAIT_MAX
+    );
+  end
+
+  localparam int AGE_W = $clog2(LINK_TIMEOUT) + 1;
+
+  logic [AGE_W-1:0] result_age_q;
+  logic [AGE_W-1:0] chain_age_q;
+  logic [AGE_W-1:0] bits_age_q;  // since the last chain bit, or since bits became owed
+  logic             result_answer;
+  logic             chain_answer;
+  logic             oldest_expired;
+
+  assign result_answer = ready && msg_valid && msg_op == UP_RESULT && !result_idle;
+  assign chain_answer = ready && msg_valid && msg_op == UP_CHAIN && !chain_idle;
+  assign oldest_expired = !result_idle && int'(result_age_q) >= LINK_TIMEOUT - 1 ||
+      !chain_idle && int'(chain_age_q) >= LINK_TIMEOUT - 1 || bits_owed && int'(bits_age_q) >= LINK_TIMEOUT - 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_age_q <= '0;
+      chain_age_q  <= '0;
+      bits_age_q   <= '0;
+    end else begin
+      result_age_q <= result_idle ? '0 : result_age_q + AGE_W'(!(&result_age_q));
+      chain_age_q  <= chain_idle ? '0 : chain_age_q + AGE_W'(!(&chain_age_q));
+      bits_age_q   <= !bits_owed || chain_bit ? '0 : bits_age_q + AGE_W'(!(&bits_age_q));
+    end
+  end
+
+  a_result_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) result_answer |-> int'(result_age_q) <= LINK_WAIT_MAX);
+  a_chain_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_answer |-> int'(chain_age_q) <= LINK_WAIT_MAX);
+  a_bits_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_bit && bits_owed |-> int'(bits_age_q) <= LINK_WAIT_MAX);
+  a_timeout_late :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout |-> ready && oldest_expired);
+  a_timeout_takes_link :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout |=> !ready);
+  a_no_shift_while_command :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_shift && ready |-> chain_idle);
+
   // MARK QUEUE
   a_mark_room :
   assert property (@(posedge clk) disable iff (!rst_n) mark_push |-> mark_count < 2'd2 || mark_pick);
@@ -123,5 +177,8 @@ bind tj_hub_link tj_hub_link_chk u_hub_link_chk (
     .mark_count   (mark_count_q),
     .msg_valid    (msg_valid),
     .msg_op       (msg_op),
-    .msg_epoch    (ready_msg.epoch)
+    .msg_epoch    (ready_msg.epoch),
+    .chain_bit    (chain.out_valid),
+    .bits_owed    (bits_owed_q != '0),
+    .timeout      (timeout)
 );
