@@ -152,6 +152,7 @@ module tb_cover_hub
   logic [4:0][2:0] ev_launch_spares;
   logic ev_launch_diag, ev_launch_spare_only, ev_launch_verify_only, ev_launch_waited, ev_power_full;
   logic ev_link_lost, ev_link_lost_running, ev_sync_retry, ev_hub_reset_run, ev_hub_reset_boot;
+  logic ev_link_timeout, ev_link_timeout_running;
   logic [2:0] ev_diag_phase;
   logic ev_launch_four, ev_launch_one;
 
@@ -188,6 +189,7 @@ module tb_cover_hub
     ev_launch_spares <= '0;
     {ev_launch_diag, ev_launch_spare_only, ev_launch_verify_only, ev_launch_waited, ev_power_full} <= '0;
     {ev_link_lost, ev_link_lost_running, ev_sync_retry, ev_hub_reset_run, ev_hub_reset_boot} <= '0;
+    {ev_link_timeout, ev_link_timeout_running} <= '0;
     ev_diag_phase <= '0;
     {ev_launch_four, ev_launch_one} <= '0;
 
@@ -305,6 +307,14 @@ module tb_cover_hub
             op = down[38:34];
             ev_dn_op[op] <= 1'b1;
             if (op == DN_SYNC) begin
+              // a DN_SYNC on a ready link follows only the answer time-out
+              if (link_ready[c]) begin
+                ev_link_timeout <= 1'b1;
+                ev_link_timeout_running <= group_open[c];
+                link_ready[c] <= 1'b0;
+                group_open[c] <= 1'b0;
+                min_headroom[c] <= {1'b0, budget};
+              end
               sync_sent[c] <= 1'b1;
               sync_epoch[c] <= down[EPOCH_W-1:0];
               if (down[EPOCH_W-1:0] != 0) ev_sync_retry <= 1'b1;
@@ -545,6 +555,8 @@ module tb_cover_hub
   cov_link_lost: cover property (@(posedge clk) armed && ev_link_lost);
   cov_link_lost_running: cover property (@(posedge clk) armed && ev_link_lost_running);
   cov_link_sync_retry: cover property (@(posedge clk) armed && ev_sync_retry);
+  cov_link_timeout: cover property (@(posedge clk) armed && ev_link_timeout);
+  cov_link_timeout_running: cover property (@(posedge clk) armed && ev_link_timeout_running);
   cov_hub_reset_in_run: cover property (@(posedge clk) armed && ev_hub_reset_run);
 
   // CHAIN COMMANDS

@@ -72,7 +72,8 @@ package tb_link_pkg;
   // HUB LINK STATE
   // Follows the start handshake at the hub's own ports: a DN_SYNC leaving the hub sets the epoch
   // it waits for, an UP_READY with that epoch arriving makes the link ready, and UP_HELLO on a
-  // ready link takes it down again.
+  // ready link takes it down again. A DN_SYNC leaving while the link is ready means the hub gave
+  // up an owed answer after LINK_TIMEOUT and took the link down itself.
   bit ready[MAX_CLUSTERS];
   bit sync_sent[MAX_CLUSTERS];
   bit [EPOCH_W-1:0] epoch[MAX_CLUSTERS];
@@ -86,8 +87,17 @@ package tb_link_pkg;
     end
   endfunction
 
+  int link_timeouts[MAX_CLUSTERS];
+  int syncs_sent[MAX_CLUSTERS];
+
   function automatic void hub_sent(int cluster, link_beat_t beat);
     if (opcode_of(beat) != int'(DN_SYNC)) return;
+    syncs_sent[cluster]++;
+    if (ready[cluster]) begin
+      ready[cluster] = 0;
+      link_losses[cluster]++;
+      link_timeouts[cluster]++;
+    end
     epoch[cluster] = beat.data[EPOCH_W-1:0];
     sync_sent[cluster] = 1;
   endfunction

@@ -24,6 +24,7 @@ package tb_tests_pkg;
 `include "tb_tests_link.svh"
 `include "tb_tests_cover.svh"
 `include "tb_tests_abort_race.svh"
+`include "tb_tests_timeout.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -40,6 +41,8 @@ package tb_tests_pkg;
       test = create_cover_test(name);
       if (test != null) return test;
       test = create_tap_race_test(name);
+      if (test != null) return test;
+      test = create_timeout_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
