@@ -599,6 +599,9 @@ Hub side, per cluster:
    completes with every lane ABORTED (its power is released), a chain
    command gets refused, and a result read gets refused. It records a fault
    and goes back to step 2 with the next epoch.
+5. An answer that the cluster owes and has not given after LINK_TIMEOUT
+   (8,192) cycles means the cluster is held in reset. The port acts exactly
+   as in step 4.
 
 Cluster side:
 
@@ -634,13 +637,61 @@ r-1 + Sd + LINK_ANSWER + Su, with Sd and Su the stage counts of the two
 directions. Step 1 drops it as long as Sd + Su + LINK_ANSWER <= LINK_DRAIN - 1,
 which holds with three cycles to spare at four stages each way.
 
+The answer time-out of step 5 works as follows.
+
+- The port counts the cycles in which its link is ready and the cluster
+  owes it something: a result read or chain command that the port has
+  taken and that is not answered yet, or the upstream bit of a chain shift
+  it has sent.
+- Every UP_RESULT, UP_CHAIN or upstream chain bit restarts the count at
+  zero, and so does a cycle in which nothing is owed.
+- When the count reaches LINK_TIMEOUT, the port acts as at an UP_HELLO in
+  that cycle. A request taken in cycle t, with no answer of any kind
+  after it, is refused in cycle t + LINK_TIMEOUT, and the next DN_SYNC is
+  on link_dn_valid two cycles later.
+
+A live cluster never meets the time-out, for these reasons.
+
+- It answers a result read or chain command within LINK_WAIT_MAX (4,400)
+  cycles of the port taking it. The longest answer is that of an OPEN_ALL
+  or OPEN_NEW of the longest chain. It is shorter than the whole access in
+  the wait-state table of `Registers`_, which also holds the hub's length
+  pass and the marker's round trip. We take that access with a length check
+  of 2L + 30 cycles, twice the present one, so the bound still holds if the
+  check grows. That is N_MEMS + 2L + 93 + 2(Sd + Su) cycles, or 4,365 at
+  N_MEMS = 32, L = 2,112 and four stages each way.
+- Messages that go ahead of a chain command add at most 7 beats in the two
+  directions, because no run, and so no DN_MARK, DN_CLEAR or DN_ABORT, is
+  under way while a chain write is served. A result read can wait behind
+  one DN_MARK per memory of the cluster at a START, which is still far
+  inside the bound.
+- A chain bit comes back Sd + Su + 5 cycles after its shift. The hub sends
+  no shift while a chain command waits for its answer, so the cluster
+  carries out every shift it gets on a ready link.
+- Every answer restarts the count, so the count is never larger than the
+  age of the oldest answer owed. It reaches LINK_TIMEOUT only when that
+  answer is more than 3,700 cycles past LINK_WAIT_MAX.
+
+The checker of the hub port asserts that every answer comes within
+LINK_WAIT_MAX of its request, and that the time-out fires only once an
+answer has been owed for LINK_TIMEOUT - 1 cycles.
+
+A launch is not timed. A group can legitimately run for a very long time
+(one pause element can last 2^24 - 1 cycles), and a launch that waits holds up
+only its run, never a register access. A group launched to a cluster held
+in reset therefore keeps its power reserved until the reset ends, or until
+a RESULT read or chain write to that cluster meets the time-out, which
+completes the group with every lane ABORTED. DN_ABORT has no answer and
+does not end such a group. LINK_STATUS shows the cluster whose group is
+still running, and a RESULT read of it ends the wait.
+
 While a cluster's link is not ready, the hub refuses every request for it
 without waiting: a CHAIN_CTRL or CHAIN_DATA write and a RESULT read get
 PSLVERR and ERR_LINK, START gets PSLVERR and ERR_LINK when any present
 cluster is not ready, and the boot loader waits until every cluster is
 ready. A cluster reset alone clears that cluster's repairs. The hub records
-ERR_LINK when it sees UP_HELLO on a ready link, and software must reload
-the cluster.
+ERR_LINK when it sees UP_HELLO on a ready link or meets the time-out, and
+software must reload the cluster.
 
 Faults
 ~~~~~~
@@ -672,6 +723,8 @@ A message that a state does not expect is never dropped silently.
      - Dropped, fault flag of that cluster set, ERR_LINK recorded
    * - Hub: UP_FAULT
      - Fault flag of that cluster set, ERR_LINK recorded
+   * - Hub: an answer owed for LINK_TIMEOUT cycles on a ready link
+     - Link lost as at UP_HELLO, fault flag set, ERR_LINK recorded
 
 Cluster status
 ~~~~~~~~~~~~~~
@@ -802,8 +855,11 @@ another. The receiver acts on the joined message until its own reset comes,
 or the message belongs to an earlier session and is cleaned up by the next
 DN_SYNC.
 
-The model leaves out the program copy (DN_ELEM, DN_BG, DN_SECTIONS, tested by
-link_program), DN_CLEAR, DN_MARK and DN_RELEASE, message contents, messages
+The model leaves out the answer time-out (tested by link_timeout), whose
+action is that of an UP_HELLO on a ready link and which no cluster out of
+reset meets. It also leaves out the program copy (DN_ELEM, DN_BG,
+DN_SECTIONS, tested by link_program), DN_CLEAR, DN_MARK and DN_RELEASE,
+message contents, messages
 longer than two beats (UP_DIAG has two), writes longer than one chain bit,
 cycle timing beyond the two assumptions above, more than one cluster, the
 loader and fuse controller as chain owners, and a pipe reset alone, which the
@@ -1989,6 +2045,23 @@ read that finds the cluster's link not ready is refused at once with 2 wait
 states. If the link is lost while the access
 waits for its answer, the access ends at once with PSLVERR.
 
+An access to a cluster that is already held in reset when the access starts
+ends at the answer time-out of `Link start and resets`_. Its wait states
+then do not depend on the link stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Access ended by the answer time-out
+     - Wait states
+   * - RESULT[c][m]
+     - LINK_TIMEOUT + 6
+   * - OPEN_ALL, OPEN_NEW or OPEN
+     - N_MEMS + LINK_TIMEOUT + 8
+   * - SHIFT or UPDATE with n >= 1, or CLOSE
+     - LINK_TIMEOUT + 7
+
 .. list-table::
    :header-rows: 1
    :widths: 14 16 12 14 44
@@ -2220,11 +2293,12 @@ as follows.
 
 - ready follows the link state. It is low from reset until the first
   UP_READY with the current epoch, and again from an UP_HELLO on a ready link
-  until the next one.
+  or an answer time-out until the next one.
 - running is set from the launch of a group until its UP_DONE arrives or the
   link is lost.
-- fault is set by every case that records ERR_LINK in `Faults`_ and by
-  UP_HELLO on a ready link. Only a reset of the hub clears it.
+- fault is set by every case that records ERR_LINK in `Faults`_, by
+  UP_HELLO on a ready link and by the answer time-out. Only a reset of the
+  hub clears it.
 - chain_error takes the answer to the latest LCH_UPDATE sent by any chain
   owner (loader, fuse controller or APB), and is set when the marker was not
   found or the UPDATE was refused.
@@ -2275,7 +2349,8 @@ zero. A TAP access gets its error flag in the same cases.
        link is not ready (the cluster named by a CHAIN_CTRL write, else the
        selected one)
      - ERR_LINK
-   * - Chain write or RESULT read whose link is lost before the answer
+   * - Chain write or RESULT read whose link is lost before the answer, by
+       UP_HELLO or by the answer time-out
      - ERR_LINK
    * - CTRL write with START while a run, boot or fuse operation is busy, or
        while a chain is open
@@ -2311,7 +2386,8 @@ Code Name             Cause
 6    ERR_FUSE_CRC     Pass with a bad CRC found at boot
 7    ERR_NOT_BUILT    Write to a register of a unit the build leaves out
 8    ERR_LINK         Request to a cluster whose link is not ready, a link
-                      lost under a request, or a fault on a link
+                      lost under a request or by the answer time-out, or a
+                      fault on a link
 ==== ================ =========================================================
 
 ERROR keeps the first code recorded since it was last cleared, and later
@@ -2419,8 +2495,10 @@ Cluster reset alone
 
 A reset of one cluster and its collars clears that cluster's result records
 and repair state, lowers its repair_done_o, so its collars are busy again,
-and makes it send UP_HELLO. The hub sees UP_HELLO on a ready link and acts
-as follows.
+and makes it send UP_HELLO when the reset ends. The hub takes the link down
+when that UP_HELLO arrives on a ready link, or earlier when an answer the
+cluster owes is LINK_TIMEOUT cycles late (see `Link start and resets`_).
+In both cases it acts as follows.
 
 - ERR_LINK is recorded and the cluster's fault bit is set.
 - An outstanding group completes at once with every lane ABORTED, and its
@@ -2431,17 +2509,26 @@ as follows.
 - The port synchronizes again with the next epoch and sends the whole
   program once the link is ready.
 
+A RESULT read or chain write sent to a cluster held in reset therefore ends
+with PSLVERR and ERR_LINK once the time-out is reached (its wait states are
+given in `Registers`_), and the APB, REGACC and network accesses behind it
+wait no longer than that. A reset that ends sooner ends the access at its
+UP_HELLO. While the link is down every request for the cluster is refused
+at once, and the port sends DN_SYNC every LINK_RETRY cycles until the
+cluster answers after its reset.
+
 Software must load the cluster's repairs again and write CTRL.RELEASE. A
 cluster reset that ends before the hub's own link start has finished is not
-seen as a fault.
+seen as a fault. In particular, the UP_HELLO of a reset that already met
+the time-out arrives on a link that is not ready, so the reset records
+ERR_LINK once.
 
 Link pipe reset
 ~~~~~~~~~~~~~~~
 
 A link pipe must be reset together with the hub, with its cluster or with
 both. A pipe reset alone can drop a whole message. A dropped answer leaves
-its request waiting, and only a reset of the hub or of the cluster ends the
-wait.
+its request waiting until the answer time-out takes the link down.
 
 TAP reset
 ~~~~~~~~~
@@ -2525,8 +2612,10 @@ Requests that meet
      - repair_done rises. That cluster gets no DN_RELEASE, and software
        writes RELEASE again once its link is ready.
    * - Chain write or RESULT read and a cluster reset
-     - Refused before it is sent if the link is already down, else answered
-       as refused when UP_HELLO arrives. PSLVERR and ERR_LINK in both cases.
+     - Refused at once if the link is already down. Otherwise answered as
+       refused when UP_HELLO arrives, or at the answer time-out if the
+       cluster is still in reset then (see `Cluster reset alone`_). PSLVERR
+       and ERR_LINK in every case.
    * - Program register written while a link resynchronizes
      - The write is kept in the hub, and the cluster gets the whole program
        once its link is ready

@@ -335,6 +335,11 @@ Weaknesses found by reasoning
 - **Cluster reset alone.** A cluster reset clears that cluster's repairs,
   and the hub only flags ERR_LINK. Software must reload the cluster's chain
   and release it.
+- **Group on a cluster held in reset.** A launch is not timed, so a run
+  whose group went to a cluster that is then held in reset waits, with that
+  group's power reserved, until the reset ends. ABORT does not end it.
+  Register access is not held up, and a RESULT read of that cluster ends the
+  wait through the answer time-out, which link_timeout checks.
 - **Real-power check after a hub reset alone.** After a hub reset alone,
   groups of the earlier run keep running until the new DN_SYNC aborts
   them, without a reservation in the new hub. The testbench's power check

@@ -158,6 +158,14 @@ real-power check at the collars runs in every test.
      - small
      - Chain loads through no-spare pad segments with L + 16 not a multiple of 32, the program copy
        after a cluster reset, injected unexpected and cut-off messages in both directions.
+   * - link_timeout
+     - small, small_full
+     - One cluster held in reset for three answer time-outs while APB reads its RESULT during a run
+       of the other cluster, sends it OPEN_ALL, and sends SHIFT, UPDATE and CLOSE to its open chain,
+       and while a group of it runs. Each access ends with PSLVERR and ERR_LINK after the wait states
+       the specification gives, other registers are served at once, the other cluster's run matches
+       the model, the lost group releases its power, DN_SYNC is repeated through the reset, and the
+       link, RESULT reads and chain loads work once the reset ends.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
