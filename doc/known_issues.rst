@@ -341,6 +341,11 @@ Weaknesses found by reasoning
 - **Cluster reset alone.** A cluster reset clears that cluster's repairs,
   and the hub only flags ERR_LINK. Software must reload the cluster's chain
   and release it.
+- **Group on a cluster held in reset.** A launch is not timed, so a run
+  whose group went to a cluster that is then held in reset waits, with that
+  group's power reserved, until the reset ends. ABORT does not end it.
+  Register access is not held up, and a RESULT read of that cluster ends the
+  wait through the answer time-out, which link_timeout checks.
 - **Real-power check after a hub reset alone.** After a hub reset alone,
   groups of the earlier run keep running until the new DN_SYNC aborts
   them, without a reservation in the new hub. The testbench's power check
@@ -362,13 +367,6 @@ Weaknesses found by reasoning
 - **Gaps between phases.** The number of idle cycles between sections and
   phases on a cluster's cmd_o is not specified, so only the sequence within
   a section is checked cycle by cycle.
-- **Cluster held in reset.** The hub learns of a cluster reset only from the
-  UP_HELLO sent after it. A RESULT read or chain write sent to a cluster
-  held in reset waits for the whole reset, and every other APB, REGACC and
-  network access waits behind it, so a cluster kept in reset stops all
-  register access until it leaves reset. The specification's Cluster reset
-  alone section states this. meet_held_reset checks a 400-cycle reset. A
-  time-out in the hub port would bound the wait, and none is built.
 - **PROGRAM with an APB chain open.** START is refused while a chain opened
   over APB is open, but a PROGRAM write is taken and the pass closes that
   load without update. Software that interleaves the two loses its load.

@@ -26,6 +26,7 @@ package tb_tests_pkg;
 `include "tb_tests_cover.svh"
 `include "tb_tests_abort_race.svh"
 `include "tb_tests_meet.svh"
+`include "tb_tests_timeout.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -44,6 +45,8 @@ package tb_tests_pkg;
       test = create_tap_race_test(name);
       if (test != null) return test;
       test = create_meet_test(name);
+      if (test != null) return test;
+      test = create_timeout_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
