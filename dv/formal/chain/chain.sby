@@ -6,7 +6,7 @@ enable
 prove: mode prove
 prove: depth 10
 enable: mode bmc
-enable: depth 58
+enable: depth 50
 
 [engines]
 prove: smtbmc yices
@@ -14,7 +14,7 @@ enable: abc bmc3
 
 [script]
 prove: read_slang --top fv_chain -D FORMAL tj_pkg.sv tj_rchain.sv tj_collar.sv fv_chain.sv
-enable: read_slang --top fv_chain -D FORMAL -G ADDR_BITS=9 -G LAYOUT=1 -G ENABLE_FAULTS=1 tj_pkg.sv tj_rchain.sv tj_collar.sv fv_chain.sv
+enable: read_slang --top fv_chain -D FORMAL -G LAYOUT=2 -G ENABLE_FAULTS=1 tj_pkg.sv tj_rchain.sv tj_collar.sv fv_chain.sv
 prep -top fv_chain
 
 [files]
