@@ -257,11 +257,19 @@ RTL.
        the last shift and MG_UPDATE it shifts twice more on its own, so its
        segment is loaded two places off with marker_ok = 1.
      - high
-     - None yet. The specification limits the guarantee to shadow bits and
-       chain data wires, and the known-issues list carries the case with
-       the fix we would make (an idle cycle after every shift while the
-       marker is in the chain, about 2,100 more boot cycles).
-     - not covered
+     - Two shifts of one chain are never in consecutive cycles. The APB
+       chain engine, the loader and the fuse read-out leave an idle cycle
+       after every shift, the length check shifts every other cycle, and a
+       link shift right after another fails the load. The faulty collar
+       then also shifts in every idle cycle, its segment looks shorter and
+       the marker leaves below L. A stuck-at-0 enable already failed. Boot
+       at 1,024 memories of 66-bit segments now takes about 5,000 cycles.
+       After a plain OPEN whose shifts pause, data that repeats the marker
+       can still pass (known issues).
+     - top-level tests enable_stuck*, fuse_enable_stuck* and
+       boot_enable_stuck*, the chain proof's enable task (either enable
+       value on each collar of a 3-bit chain, bounded at 50 steps), and
+       shift_paced in the tj_rchain checker on every top-level test
    * - CR-2
      - A DN_SYNC reaches a cluster in the middle of an OPEN_ALL length check
        of 2,112 bits. If the check ran on, UP_READY would leave about 2,100

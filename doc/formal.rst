@@ -324,11 +324,29 @@ into a collar stands for a stuck first bit of that segment, and the wire
 into the controller for a stuck last bit of the chain. Bits inside a
 segment are not modelled on their own.
 
+In the enable task the fault can instead be one collar's chain_en_i, stuck
+at 0 or at 1. That task uses a chain of three pads (3 bits), so that whole
+loads fit in the search, and the cover job uses the same chain. The
+harness also has an 8-bit layout for it (a 512-word collar with one spare
+row of 6 bits, then two pads), which the search does not finish in time
+for CI (see the results). The reference shift register does
+not model a stuck enable, so a_chain_length is not asserted while one is
+placed, and the enable and cover jobs leave out the induction aids.
+
 At 20 bits the check that compared only the last 16 bits out was wrong.
 On that controller, this harness finds an OPEN_ALL with L = 3, whose
 captured contents hold the marker at out-stream bits 3 to 18, and whose
 UPDATE then passes on a chain 17 bits longer than L (bounded search,
 27 steps).
+
+On the controller before shifts were spaced, the enable task, without
+a_probe_paced and the induction aids that this controller does not meet,
+fails: an OPEN_ALL with the right L and the last pad's enable stuck at 1
+runs its length check back to back and is answered with marker_ok = 1
+(bounded search, 29 steps). On the 8-bit layout the same happens with
+collar 0's enable (34 steps). A first version of the task with free link timing, on
+an 11-bit chain, found the case of the design review there: a plain OPEN
+whose marker and data come back to back, and MG_UPDATE sent (35 steps).
 
 Assumptions
 ~~~~~~~~~~~
@@ -340,11 +358,20 @@ Assumptions
   UP_READY.
 - The group sequencer issues no capture, clear, update or commit. Its
   MG_WRITE, MG_READ and MG_CLEAR_NEW commands are free, so captured
-  contents are arbitrary.
+  contents are arbitrary. The enable task leaves the sequencer out.
+- A stuck enable shortens the chain, so an L that is too short by the same
+  amount hides it. The length properties leave out that pair of faults:
+  with a stuck enable they are stated for L equal to the chain length.
 
 Commands, lengths, refusals, shift data and repair_done are otherwise free.
 In particular the hub's stream after a plain OPEN need not start with the
-marker. The length property for it is stated for the streams that do.
+marker. The length property for it is stated for the streams that do. The
+timing of link shifts is free too, back to back and with pauses of any
+length, except in the enable task. There the link's shifts of a load come
+exactly two cycles apart, because a shift right after another fails by the
+update rule that the prove task holds, and a longer pause is the case the
+specification leaves open for a stuck-at-1 enable after a plain OPEN. The
+length check is the controller's own and keeps its timing.
 
 Properties
 ~~~~~~~~~~
@@ -357,10 +384,11 @@ a_chain_length            every bit leaves the chain exactly 20 shifts after
                           included
 a_no_shift_after_mg       no shift reaches the collars in the cycle after a
                           capture, clear or update on the command bus
-a_update_checked          MG_UPDATE is sent only after exactly L + 16 shifts
-                          whose last 16 bits out were the marker, and with
-                          out-stream bits 0 to L-1 zero after a plain OPEN
-                          or a passed length check after a capturing one
+a_update_checked          MG_UPDATE is sent only after exactly L + 16 shifts,
+                          none right after a link shift, whose last 16 bits
+                          out were the marker, and with out-stream bits 0 to
+                          L-1 zero after a plain OPEN or a passed length
+                          check after a capturing one
 a_update_marker           marker_ok of an UPDATE answer is that rule
 a_update_refused          an UPDATE is refused exactly when no chain is open
                           or a group runs
@@ -370,21 +398,26 @@ a_open_marker             marker_ok of an OPEN_ALL or OPEN_NEW answer is the
                           capture
 a_open_length             an OPEN_ALL or OPEN_NEW answered with marker_ok = 1
                           has L equal to the collars' length and no stuck
-                          wire, for every L
+                          wire or enable, for every L
 a_update_length           an UPDATE answered with marker_ok = 1 has L equal
-                          to the collars' length and no stuck wire, for
-                          every L and every data, when the chain was opened
-                          with OPEN_ALL or OPEN_NEW or the stream after the
-                          OPEN started with the marker
+                          to the collars' length and no stuck wire or
+                          enable, for every L and every data, when the
+                          chain was opened with OPEN_ALL or OPEN_NEW or the
+                          stream after the OPEN started with the marker
+a_update_sent_length      the same for every MG_UPDATE sent, so also for one
+                          whose answer a link restart drops
+a_probe_paced             a length check shift never follows a shift in the
+                          cycle before
 a_out_follows             each bit that left the chain for a link shift goes
                           upstream in the next cycle, and no bit of a length
                           check does
 ========================= ===================================================
 
 Covers show an OPEN_ALL or OPEN_NEW whose length check passes, fails on a
-shorter and a longer L and fails on a stuck wire, an UPDATE that passes at
-the right length and UPDATEs after a plain OPEN that fail for a shorter
-and a longer L.
+shorter and a longer L and fails on a stuck wire or a stuck enable, an
+UPDATE that passes at the right length, UPDATEs after a plain OPEN that
+fail for a shorter and a longer L, and a whole plain load with a stuck
+enable that reaches its UPDATE.
 
 The bound checker of tj_rchain holds the controller's rules (update,
 length check, clear, upstream bits) as concurrent assertions in every
@@ -394,17 +427,23 @@ form is in the harness and runs in unit_formal.
 Results
 ~~~~~~~
 
-============ ======= ================ ====== ============ =========
-Job          Mode    Engine           Depth  Reach        Time
-============ ======= ================ ====== ============ =========
-chain        prove   smtbmc yices     10     unbounded    26 s
-chain_cover  cover   smtbmc yices     50     47 steps     7 min
-============ ======= ================ ====== ============ =========
+============= ======= ================ ====== ============ =========
+Job           Mode    Engine           Depth  Reach        Time
+============= ======= ================ ====== ============ =========
+chain_prove   prove   smtbmc yices     10     unbounded    33 s
+chain_enable  bmc     abc bmc3         50     50 steps     15 min
+chain_cover   cover   smtbmc yices     52     49 steps     91 s
+============= ======= ================ ====== ============ =========
 
-The times are from runs on a loaded machine. The covers need 47 steps,
-because a passing length check at 20 bits takes 36 shifts of its own, so
-the cover job takes minutes where the 15-bit harness took 40 s. With
-bitwuzla it took 21 minutes.
+The times are from runs on a loaded machine. The enable task is bounded:
+50 steps hold one whole plain load of the 3-bit chain (19 shifts two
+cycles apart) up to its MG_UPDATE, and one OPEN_ALL or OPEN_NEW up to its
+answer, with a few cycles to spare. On the 8-bit layout a run found no
+failure through step 54 in about 11 minutes, and step 55 had not finished
+a few minutes later, so that run was stopped short of the 58 steps that a
+whole load needs, and that layout is not covered. The covers need 49
+steps, because a passing length check of 3 bits takes 19 shifts two cycles
+apart.
 
 Link pipe
 ---------

@@ -413,7 +413,7 @@ at the cluster's port, so link stages do not enter these figures.
 
 The answer to an OPEN leaves after the shadow clear has taken effect in
 every collar, and for OPEN_ALL or OPEN_NEW after the length check and the
-capture, which takes L+21 cycles more. The answer to an UPDATE or COMMIT
+capture, which takes 2L+36 cycles more. The answer to an UPDATE or COMMIT
 leaves after the collars have applied MG_UPDATE or MG_COMMIT. A DN_RESULT is answered with the
 record as it stands when the request is decoded. Because the records of a
 group are written before its UP_DONE leaves, a DN_RESULT sent after UP_DONE
@@ -561,6 +561,13 @@ set. Upstream chain bits come in the order of the shifts. The hub schedules
 every link shift, and the cluster only executes and counts them. The shifts
 of a length check are the cluster's own and never go upstream. Shifts are
 dropped while the cluster is not synchronized.
+
+Two shifts of one chain are never in consecutive cycles. The hub leaves at
+least one cycle without a shift after every link shift to a cluster, and the
+length check shifts every other cycle. A link shift in the cycle after
+another is still carried out, but the load in progress then fails its check
+(see `Marker and update`_). The idle cycle is what exposes a collar whose
+chain_en_i is stuck at 1. Longer pauses between shifts are allowed.
 
 A chain is open between an OPEN command and its UPDATE or CLOSE. The
 cluster answers an OPEN only when its shadow clear, and for LCH_OPEN_ALL and
@@ -1369,7 +1376,7 @@ made since the OPEN was answered and checks the bits that left the chain.
 After LCH_OPEN the whole out-stream is checked on LCH_UPDATE. The cluster
 sends MG_UPDATE to every collar, and answers with marker_ok = 1, only if
 
-- exactly L+16 shifts were made,
+- exactly L+16 shifts were made, no two of them in consecutive cycles,
 - out-stream bits 0 to L-1 were all zero, and
 - out-stream bits L to L+15 were the marker.
 
@@ -1377,22 +1384,25 @@ Otherwise no collar updates, and the hub sets the cluster's chain error.
 
 LCH_OPEN_ALL and LCH_OPEN_NEW run a length check inside the cluster before
 their capture. After the clear the cluster shifts its own chain L+16 times,
-the marker first and then zeros, and checks the out-stream by the three
-rules above. These shifts do not go upstream. The cluster then captures
-with MG_CAPTURE_ALL or MG_CAPTURE_NEW and answers the OPEN with marker_ok
-set to the result of the length check. The chain opens whatever the result,
+every other cycle, the marker first and then zeros, and checks the
+out-stream by the three rules above. These shifts do not go upstream. The
+cluster then captures with MG_CAPTURE_ALL or MG_CAPTURE_NEW and answers the
+OPEN with marker_ok set to the result of the length check. The chain opens whatever the result,
 so the captured bits can still be read. Out-stream bits 0 to L-1 of the
 hub's shifts are then the captured contents, so the UPDATE checks only the
-count and the marker, and it passes only if the length check passed too.
+count, the spacing and the marker, and it passes only if the length check
+passed too.
 
 The check gives this guarantee. Take a chain whose faults stay the same
 from the OPEN to the UPDATE. If its length differs from L by any number of
-bits, or one of its bits or chain wires is stuck at 0 or at 1, then the
-length check of an OPEN_ALL or OPEN_NEW fails, and an UPDATE is answered
-with marker_ok = 0 after every kind of OPEN, whatever the chain held before
-and whatever data follows the marker. This holds on
-every path that loads a chain: the APB chain access, both fuse read-outs
-and the boot load. The reasons are these:
+bits, or one of its bits or chain wires is stuck at 0 or at 1, or one
+collar's chain_en_i is stuck at 0 or at 1, then the length check of an
+OPEN_ALL or OPEN_NEW fails, and an UPDATE is answered with marker_ok = 0
+after every kind of OPEN, whatever the chain held before and whatever data
+follows the marker. This holds on every path that loads a chain: the APB
+chain access, both fuse read-outs and the boot load. The one exception, a
+stuck-at-1 enable after a plain OPEN whose shifts pause, is described below.
+The reasons are these:
 
 - A chain shorter than L delivers the marker's bit 0, a 1, as an
   out-stream bit below L.
@@ -1402,15 +1412,36 @@ and the boot load. The reasons are these:
 - A bit stuck at 1 makes every out-stream bit from some point on a 1. If
   that point is below L, a bit below L reads 1. Otherwise the 16 bits from
   L start with a 0 or are all ones, and the marker is neither.
+- A collar whose chain_en_i is stuck at 0 never shifts. Its bit 0 keeps the
+  cleared 0, so it removes every 1 of the marker like a bit stuck at 0.
+- A collar whose chain_en_i is stuck at 1 shifts in every cycle. With a
+  shift every other cycle it holds each bit for at most half as many shifts
+  as its length, so the chain is shorter than L and the marker's bit 0
+  leaves below L. In the first collar, whose input is 0 in the idle cycles,
+  a segment of odd length loses every bit it takes, and the marker never
+  leaves.
 
 After LCH_OPEN the guarantee needs the stream to start with the marker.
 Every hub path shifts it first, and the cluster does not check what it is
 sent.
 
-The guarantee covers the shadow bits and the chain data wires. It does not
-cover a collar whose chain_en_i is stuck at 1. Such a collar shifts in step
-with the others during back-to-back shifts, so the stream checks pass, and
-it then shifts on its own between the last shift and MG_UPDATE.
+A length check never pauses, so the last reason holds for it in full, and
+capturing loads and both fuse read-outs are covered. The hub's shifts after
+a plain OPEN (an APB OPEN, and the boot load) can pause for two or more
+cycles, between CHAIN_DATA writes and while boot records wait for their
+slot. During such a pause a collar whose chain_en_i is stuck at 1 goes on
+shifting and fills with copies of the bit at its input, so marker bits
+inside it can be lost. Its segment still looks shorter than L, so a marker
+bit that survives leaves early. The UPDATE of such a load passes only if
+all of these hold:
+
+- every 1 of the marker was lost in pauses,
+- every data bit that leaves the chain below out-stream bit L is 0, and
+- the data bits that leave as out-stream bits L to L+15 are 0xC3A5.
+
+For a stuck-at-1 enable the check after a plain OPEN is therefore a
+guarantee only for loads whose shifts never pause, or whose data cannot
+hold the marker behind zeros.
 
 The cluster acts on the link chain commands as follows.
 
@@ -1473,8 +1504,9 @@ write stays selected for CHAIN_DATA and for CHAIN_CTRL reads.
 
 Every command is one APB transfer. A CHAIN_CTRL or CHAIN_DATA write completes
 only when the chain controller has finished the command, so software never
-polls CHAIN_CTRL.busy. Codes 6 and 7 and an absent cluster are refused (see
-`PSLVERR`_).
+polls CHAIN_CTRL.busy. The controller spaces its shifts as `Chain stream`_
+requires, and the time between two writes is free. Codes 6 and 7 and an
+absent cluster are refused (see `PSLVERR`_).
 
 The chain controller adds these rules:
 
@@ -1967,17 +1999,17 @@ the marker bits.
    * - Chain command
      - Wait states
    * - OPEN
-     - N_MEMS + 42 + 2(Sd + Su)
+     - N_MEMS + 57 + 2(Sd + Su)
    * - OPEN_ALL or OPEN_NEW
-     - N_MEMS + L + 63 + 2(Sd + Su)
+     - N_MEMS + 2L + 93 + 2(Sd + Su)
    * - SHIFT (CHAIN_DATA write) with n >= 1
-     - n + 11 + Sd + Su
+     - 2n + 10 + Sd + Su
    * - SHIFT with every data bit already in
      - 6
    * - UPDATE, check passed
-     - n + 23 + Sd + Su
+     - 2n + 22 + Sd + Su, or 23 + Sd + Su with n = 0
    * - UPDATE, check failed
-     - n + 20 + Sd + Su
+     - 2n + 19 + Sd + Su, or 20 + Sd + Su with n = 0
    * - CLOSE
      - 16 + Sd + Su
    * - SHIFT or UPDATE with no chain open
@@ -2891,9 +2923,10 @@ TYPE_MAP, and the shifts start when every cluster has answered. The answer
 carries the result of the cluster's length check (see `Marker and
 update`_), and a cluster that answers with marker_ok = 0 counts as a
 misplaced marker. In slot s
-every cluster shifts the segment length of its collar N_MEMS-1-s, and a
-cluster with a shorter segment idles. The first 16 shifts of every chain
-carry the marker 0xC3A5, LSB first, and every later shift carries a zero.
+every cluster shifts the segment length of its collar N_MEMS-1-s, with the
+spacing of `Chain stream`_, and a cluster with a shorter segment idles. The
+first 16 shifts of every chain carry the marker 0xC3A5, LSB first, and
+every later shift carries a zero.
 Once every bit of the slot is back from every cluster, whatever the link
 latency, the slot's records are decoded cluster by cluster. The next slot
 starts after that, and in the second read-out only after its records are
@@ -2995,10 +3028,11 @@ stream and one 66-bit slot buffer per cluster on their way to the chains.
    by (slot, cluster). Among records with the same key the earlier pass is
    applied first, so the later pass wins where two name the same spare.
    Once every cluster has answered its LCH_OPEN, the marker is shifted into
-   every chain, then slot 0, slot 1 and so on. In each slot every cluster
-   shifts its own memory's segment and a cluster with a shorter segment
-   idles. The records of the next slot are written into the slot buffers
-   while the current slot shifts out.
+   every chain, then slot 0, slot 1 and so on, a shift every other cycle
+   (see `Chain stream`_). In each slot every cluster shifts its own memory's
+   segment and a cluster with a shorter segment idles. The records of the
+   next slot are written into the slot buffers while the current slot
+   shifts out.
 3. When the last slot has left, LCH_UPDATE goes to every cluster. A cluster
    whose check passed gets DN_RELEASE. Every other cluster gets its bit
    in BOOT_CHAIN_ERR and no DN_RELEASE, so its collars stay busy until
@@ -3068,17 +3102,19 @@ Step                           Cycles    Source
 ============================== ========= ======================================
 link ready                     42        LINK_DRAIN and the DN_SYNC round trip
 walk                           606       120 words at about five cycles each
-shift                          2,128     marker and 32 slots of 66 bits
-slot waits                     91 to 99  records placed after their slot ended
+shift                          4,255     marker and 32 slots of 66 bits, 2,128
+                                         shifts two cycles apart
+slot waits                     82 to 88  records placed after their slot ended
 update and release             15        LCH_UPDATE round trip, DN_RELEASE
-total                          2,885     unit testbench, 2,881 and 2,889
+total                          5,005     unit_boot budget_1 and budget_2 in
+                                         make test, 5,005 and 4,999
 ============================== ========= ======================================
 
 The LCH_OPEN answers come back during the walk, so the marker starts as
 soon as the walk ends, and the first records are read while it shifts.
-A slot's first shift follows the previous slot's last shift at once when
-its records are already in place. A record waits only while the bits of the
-slot being shifted still cover its field, so a column record of a 66-bit
+A slot's first shift comes two cycles after the previous slot's last shift
+when its records are already in place. A record waits only while the bits
+of the slot being shifted still cover its field, so a column record of a 66-bit
 segment can hold its slot back until the end of the previous slot, and
 the records behind it follow at one per cycle.
 

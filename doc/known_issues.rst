@@ -113,17 +113,18 @@ Checks not in CI yet
     found why. A small case with a parameterized block, a parameter from a
     package, a bind and -finline does use its block.
 
-- **Boot time at 1,024 memories.** Measured at the top level.
-  boot_accept with 150 records in four passes gives repair-done 1,931,
-  1,948 and 1,905 cycles after reset release at 0, 2 and 4 link stages
-  (seeds 41, 42 and 43), against the 6,000 required. The two-stage case
-  runs in CI and gave 1,948 cycles again at 8e6a025 and at 4b4a4ed. The
-  0 and 4 stage figures come from an earlier make boot-full run. Every repair port,
-  and the chain read-back of clusters 0 and 31, equals the model's merge
-  of the valid passes. The test's argument counts spares, and spares of
-  one memory in one pass share a record, so the list asks for 154 spares
-  to get 150 records. boot_reset passes at 0, 2 and 4 stages, with every
-  reboot at 1,877 cycles at 0 stages.
+- **Boot time at 1,024 memories.** Measured at the top level with make
+  test (fullsize_full boot_accept_s2, seed 42): 150 records in four passes
+  give repair-done 2,785 cycles after reset release at two link stages,
+  against the 6,000 required. It was 1,948 before shifts were spaced two
+  cycles apart. The bench's build took 1,231 s and about 24 CPU minutes
+  with the test, at 1.8 GB. The 0 and 4 stage figures (1,931 and 1,905)
+  and the boot_reset reboot time (1,877 cycles at 0 stages) are from an
+  earlier make boot-full run, before the spacing, and have not been
+  repeated. Every repair port, and the chain read-back of clusters 0 and
+  31, equals the model's merge of the valid passes. The test's argument
+  counts spares, and spares of one memory in one pass share a record, so
+  the list asks for 154 spares to get 150 records.
 - **Acceptance run with fuses.** make accept runs the 2,000 chips of the
   build with fuses (small_full.accept.list), where each chip programs a
   pass, decodes the image, reboots and re-tests. A partial run flagged
@@ -264,16 +265,24 @@ Weaknesses found by reasoning
   the cluster does not check the first 16 bits it is sent, so a hub fault
   that sent zeros first could pass a short chain. The chain proof states
   the property for marker-led streams only.
-- **Shift enable stuck at 1 in one collar.** The length guarantee covers
-  shadow bits and chain data wires only. A collar whose own chain_en_i is
-  stuck at 1 shifts with the others while the shifts come back to back, so
-  every stream check passes, and then shifts alone between the last shift
-  and MG_UPDATE, which loads its segment moved by two or more places. Boot
-  shifts back to back where slots are equal and no record waits, and the
-  fuse read-outs pause between slots, so both paths can load or blow wrong
-  records. An idle cycle after every shift while the marker is in the chain
-  would expose it, at about 2,100 more boot cycles at 1,024 memories. Not
-  built.
+- **Stuck enable and a pause after a plain OPEN.** Shifts of a chain are
+  at least two cycles apart, so a collar whose chain_en_i is stuck at 1
+  makes its segment look shorter and the marker leaves early. The length
+  check of OPEN_ALL and OPEN_NEW never pauses, so it always fails, and the
+  fuse read-outs and capturing APB loads are covered. The hub's shifts
+  after a plain OPEN (APB OPEN and the boot load) can pause for longer,
+  between CHAIN_DATA writes or while boot records wait. In such a pause the
+  faulty collar fills with copies of the bit at its input and can lose the
+  marker bits it holds, for example the whole marker inside a 66-bit
+  segment. By our reasoning the UPDATE then still passes if the data puts
+  0xC3A5 at out-stream bits L to L+15 with only zeros leaving before it,
+  and that segment is loaded wrong. The specification's Marker and update
+  section gives the exact condition. A length check on every plain OPEN
+  would close it. For the APB path that needs a link command of its own,
+  which is not built. For boot it costs about 3,600 more cycles at 1,024
+  memories of 66-bit segments, over the 6,000 required. The chain proof's
+  enable task assumes link shifts exactly two cycles apart, so it leaves
+  this case out.
 - **Geometry mismatch of equal length.** A collar whose geometry differs
   from its type entry but whose segment has the same length (a different
   width, latency or scramble), or two mismatches in one cluster whose length
