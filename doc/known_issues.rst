@@ -122,9 +122,9 @@ Checks not in CI yet
   and the boot_reset reboot time (1,877 cycles at 0 stages) are from an
   earlier make boot-full run, before the spacing, and have not been
   repeated. Every repair port, and the chain read-back of clusters 0 and
-  31, equals the model's merge of the valid passes. The test's argument
-  counts spares, and spares of one memory in one pass share a record, so
-  the list asks for 154 spares to get 150 records.
+  31, equals the model's merge of the valid passes. The +records argument
+  of boot_accept and boot_reset counts fuse records, and every full-size
+  entry asks for 150.
 - **Acceptance run with fuses.** make accept runs the 2,000 chips of the
   build with fuses (small_full.accept.list), where each chip programs a
   pass, decodes the image, reboots and re-tests. A partial run flagged
