@@ -1,0 +1,12 @@
+rtl/tj_pkg.sv
+rtl/tj_fuse_pkg.sv
+rtl/tj_regacc_if.sv
+rtl/tj_fuse_rd_if.sv
+rtl/tj_chain_port_if.sv
+rtl/tj_fuse_port.sv
+rtl/tj_fuse_chain.sv
+rtl/tj_fuse_write.sv
+rtl/tj_fuse_seq.sv
+rtl/tj_fuse_regs.sv
+rtl/tj_fuse.sv
+syn/hub/tj_fuse_syn.sv
