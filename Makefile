@@ -195,6 +195,11 @@ PNR_fuse := tj_fuse_syn syn/hub/tj_fuse_syn.f "N_CLUSTERS 2 N_MEMS 4"
 PNR_boot := tj_boot_syn syn/hub/tj_boot_syn.f "N_CLUSTERS 2 N_MEMS 4"
 PNR_sched_time := tj_sched_time_syn syn/hub/tj_sched_time_syn.f ""
 PNR_regs := tj_regs_syn syn/hub/tj_regs_syn.f "N_CLUSTERS 2 N_MEMS 4"
+# These shells have 1,700 to 3,500 pins against about ten pin slots per micron of die edge on M4 and M5,
+# so their dies are sized for the pins with a lower utilization.
+pnr-hub_link: export CORE_UTILIZATION := 25
+pnr-sched_time: export CORE_UTILIZATION := 20
+pnr-regs: export CORE_UTILIZATION := 20
 .PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
