@@ -188,18 +188,23 @@ PNR_tap := tj_tap_syn syn/hub/tj_tap_syn.f "N_CLUSTERS 2"
 PNR_sched_cmp := tj_sched_cmp rtl/tj_min.f ""
 PNR_sched_scan := tj_sched_scan rtl/tj_min.f "N_CLUSTERS 2 N_MEMS 4"
 # hub units through their flat-port shells, at the sizes tj_top gives them at two clusters of four memories
-PNR_BLOCKS += hub_chain hub_link fuse boot sched_time regs
+PNR_BLOCKS += hub_chain hub_link fuse boot sched_time regs sched
 PNR_hub_chain := tj_hub_chain_syn syn/hub/tj_hub_chain_syn.f "N_MEMS 4"
 PNR_hub_link := tj_hub_link_syn syn/hub/tj_hub_link_syn.f ""
 PNR_fuse := tj_fuse_syn syn/hub/tj_fuse_syn.f "N_CLUSTERS 2 N_MEMS 4"
 PNR_boot := tj_boot_syn syn/hub/tj_boot_syn.f "N_CLUSTERS 2 N_MEMS 4"
 PNR_sched_time := tj_sched_time_syn syn/hub/tj_sched_time_syn.f ""
 PNR_regs := tj_regs_syn syn/hub/tj_regs_syn.f "N_CLUSTERS 2 N_MEMS 4"
+PNR_sched := tj_sched_hub_syn syn/hub/tj_sched_hub_syn.f "N_CLUSTERS 2 N_MEMS 4"
 # These shells have 1,700 to 3,500 pins against about ten pin slots per micron of die edge on M4 and M5,
 # so their dies are sized for the pins with a lower utilization.
 pnr-hub_link: export CORE_UTILIZATION := 25
 pnr-sched_time: export CORE_UTILIZATION := 20
 pnr-regs: export CORE_UTILIZATION := 20
+# tj_sched is synthesized flat. Kept hierarchy leaves its eight comparators whole at 71,204 cells, and
+# flattened, the constant and narrow operands (a constant 1, the 16-bit budget, 10-bit weights) shrink
+# them to 36,060 cells for the whole block.
+pnr-sched: export SYNTH_HIERARCHICAL := 0
 .PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)

@@ -9,7 +9,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # loops over every memory of 32 clusters go past slang's default unroll limit
 export SYNTH_SLANG_ARGS = --unroll-limit=100000
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL ?= 1
 # The macro's simulation model gives slang its ports, and the flow keeps the
 # macro itself as a black box because its Liberty view is in ADDITIONAL_LIBS.
 export VERILOG_FILES = $(shell bash $(TJ_ROOT)/syn/block/files.sh $(TJ_FILES)) \
