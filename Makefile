@@ -205,6 +205,9 @@ pnr-regs: export CORE_UTILIZATION := 20
 # flattened, the constant and narrow operands (a constant 1, the 16-bit budget, 10-bit weights) shrink
 # them to 36,060 cells for the whole block.
 pnr-sched: export SYNTH_HIERARCHICAL := 0
+# The cluster's grid puts an M5/M6 ring around the core for the analyzer macros, which needs
+# about 1.7 um between core and die against the flow's 1 um.
+pnr-cluster: private export CORE_MARGIN := 2
 .PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)

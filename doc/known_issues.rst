@@ -169,15 +169,31 @@ Checks not in CI yet
 
 - **Layout coverage.** make pnr runs outside CI and has laid out only
   part of the design. tj_top with every option on has 126,763 cells even
-  at two clusters of four memories, and the parts that do not scale with
-  the size (tj_regs, tj_fuse, tj_boot, tj_tap, tj_diag and the
-  scheduler's comparators) pass the 40,000-cell limit of a block on their
-  own. The hub is therefore laid out unit by unit, and most hub units have
-  interface ports, so each needs a flat shell in ``syn/``. Shells exist
-  for tj_diag and tj_tap. tj_regs, tj_regs_prog, tj_sched, tj_sched_time,
-  tj_fuse, tj_boot, tj_hub_link, tj_hub_chain, tj_hub_chain_mux and the
-  glue of tj_top have not been placed or routed. The full-size figures of
-  tj_cluster, tj_top and tj_sched come from make synth only.
+  at two clusters of four memories, so the hub is laid out unit by unit
+  through flat-port shells in ``syn/hub/``. Routed clean at both corners:
+  tj_tap, tj_diag, tj_hub_chain with tj_hub_chain_mux, tj_hub_link,
+  tj_fuse, tj_boot, tj_sched_cmp and tj_sched_scan. Still open:
+
+  - tj_regs (16,980 cells in synthesis) and tj_sched_time (10,767) had
+    started but were stopped by a mistake in our run queue and started
+    again late in the day. Their state is in the README.
+  - tj_sched whole has 71,204 cells when synthesized with its hierarchy
+    kept, because each of its eight comparators keeps its full width, and
+    36,060 when synthesized flat, where constant and narrow operands shrink
+    them. make pnr-sched takes it flat at two clusters of four memories. It
+    has not been run. tj_sched_scan was laid out with an empty type map,
+    not with tj_top's, so the scan as tj_top places it is laid out only
+    inside that flat tj_sched.
+  - tj_top's own logic outside its unit instances is four cells (the
+    repair_done flop and three OR gates), which no laid-out block holds.
+    yosys-slang cannot keep the units with interface ports as black boxes,
+    so a block for them needs those cells moved into units.
+  - The shift spacing changed tj_hub_chain, tj_boot and tj_fuse, and the
+    answer time-out changed tj_hub_link, after their layouts on 321f209.
+    They have not been laid out again.
+
+  The full-size figures of tj_cluster, tj_top and tj_sched come from make
+  synth only.
 - **Cluster layout.** make pnr-cluster lays out tj_cluster whole at two
   memories, with its four analyzers placed as macros of the tj_bira layout.
   It has not completed a run, so the cluster's own logic (lane register,

@@ -173,15 +173,18 @@ port has its own minimum and maximum delay, the resets included, clk runs at
 flow's reports. A block must stay under 40,000 cells, so:
 
 - tj_collar is laid out whole at its largest geometry.
-- tj_bira is laid out alone, and tj_cluster at two memories places four
-  copies of it as macros. A block that is used as a macro routes only up
-  to M5 under its own power ring. The cluster layout has not completed
-  yet, and of its smaller units only tj_rchain, tj_cluster_rx and
-  tj_link_pipe have been laid out alone (see the known issues).
+- tj_bira is laid out alone as a macro, which routes only up to M5 under
+  its own power ring, and tj_cluster at two memories places four copies of
+  it. The cluster layout has not completed yet, and of its smaller units
+  tj_rchain, tj_cluster_rx and tj_link_pipe have been laid out alone (see
+  the known issues).
 - tj_top with every option on has 126,763 cells even at two clusters of
-  four memories, so the hub is laid out unit by unit. tj_tap holds both
-  clock crossings, which the SDC bounds to one clk period. The hub units
-  that have not been laid out are listed in the known issues.
+  four memories, so the hub is laid out unit by unit, each through a
+  flat-port shell in `syn/hub/` at two clusters of four memories. tj_tap
+  holds both clock crossings, which the SDC bounds to one clk period. The
+  pin-heavy shells get a lower utilization so their pins fit around the
+  die. The hub units not laid out yet, and the hub units whose RTL changed
+  after their layout, are listed in the known issues.
 
 Cells are the standard cells after routing, tap cells and buffers
 included. The commit column names the RTL each figure was measured on.
@@ -190,8 +193,8 @@ included. The commit column names the RTL each figure was measured on.
 |---|---|---|---|---|---|---|---|---|---|---|
 | tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | WC | 3,369 | 434 | 47% | +1,343 | +31.2 | 0 | 389eb7a | `make pnr` (pnr-collar) |
 | tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | BC | 3,369 | 434 | 47% | +1,412 | +44.0 | 0 | 389eb7a | `make pnr` (pnr-collar) |
-| tj_bira | alone, routed up to M7 | WC | 22,449 | 2,816 | 41% | +839 | +42.4 | 0 | 8e6a025 | `make pnr` (pnr-bira) |
-| tj_bira | alone, routed up to M7 | BC | 22,449 | 2,816 | 41% | +1,498 | +47.5 | 0 | 8e6a025 | `make pnr` (pnr-bira) |
+| tj_bira | alone, as a macro routed up to M5 | WC | 22,447 | 2,815 | 41% | +829 | +43.6 | 0 | 321f209 | `make pnr` (pnr-bira) |
+| tj_bira | alone, as a macro routed up to M5 | BC | 22,447 | 2,815 | 41% | +1,494 | +46.9 | 0 | 321f209 | `make pnr` (pnr-bira) |
 | tj_rchain | as built | WC | 732 | 87 | 44% | +1,673 | +64.1 | 0 | 389eb7a | `make pnr` (pnr-rchain) |
 | tj_rchain | as built | BC | 732 | 87 | 44% | +1,856 | +48.5 | 0 | 389eb7a | `make pnr` (pnr-rchain) |
 | tj_link_pipe | 4 stages | WC | 434 | 81 | 50% | +1,743 | +27.1 | 0 | 8e6a025 | `make pnr` (pnr-pipe) |
@@ -202,3 +205,15 @@ included. The commit column names the RTL each figure was measured on.
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
 | tj_tap | 2 clusters | WC | 4,975 | 736 | 42% | +1,467 | +28.5 | 0 | 389eb7a | `make pnr` (pnr-tap) |
 | tj_tap | 2 clusters | BC | 4,975 | 736 | 42% | +1,744 | +25.4 | 0 | 389eb7a | `make pnr` (pnr-tap) |
+| tj_sched_cmp | as built | WC | 5,869 | 639 | 41% | +816 | +27.7 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
+| tj_sched_cmp | as built | BC | 5,869 | 639 | 41% | +1,476 | +43.4 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
+| tj_sched_scan | 2 clusters of 4 memories, empty type map | WC | 7,821 | 890 | 42% | +883 | +43.2 | 0 | 321f209 | `make pnr` (pnr-sched_scan) |
+| tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,821 | 890 | 42% | +1,500 | +34.9 | 0 | 321f209 | `make pnr` (pnr-sched_scan) |
+| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,875 | 230 | 43% | +1,231 | +60.0 | 0 | 321f209 | `make pnr` (pnr-hub_chain) |
+| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,875 | 230 | 43% | +1,383 | +53.3 | 0 | 321f209 | `make pnr` (pnr-hub_chain) |
+| tj_hub_link | as built | WC | 6,793 | 742 | 31% | +1,309 | +27.7 | 0 | 321f209 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | BC | 6,793 | 742 | 31% | +1,675 | +51.8 | 0 | 321f209 | `make pnr` (pnr-hub_link) |
+| tj_fuse | 2 clusters of 4 memories | WC | 9,730 | 1,251 | 41% | +1,218 | +38.8 | 0 | 321f209 | `make pnr` (pnr-fuse) |
+| tj_fuse | 2 clusters of 4 memories | BC | 9,730 | 1,251 | 41% | +1,351 | +46.9 | 0 | 321f209 | `make pnr` (pnr-fuse) |
+| tj_boot | 2 clusters of 4 memories | WC | 9,956 | 1,339 | 40% | +677 | +39.5 | 0 | 321f209 | `make pnr` (pnr-boot) |
+| tj_boot | 2 clusters of 4 memories | BC | 9,956 | 1,339 | 40% | +1,318 | +47.8 | 0 | 321f209 | `make pnr` (pnr-boot) |
