@@ -277,7 +277,19 @@ Targets missed
   when its turn came more jobs were queued than slots were free. On six or
   more slots it now starts with the proofs and takes up to half the slots
   for its pre-build, verilation and C++ compile. On fewer slots the packing
-  is unchanged. We have not rerun ``.ci/run`` with this packing.
+  is unchanged.
+
+  With that packing, a clean-clone ``.ci/run`` of f77a8ec (empty HOME,
+  cold compiler cache) passed in 42 minutes 41 seconds on eight cores,
+  while four layout jobs ran beside it with eight to ten threads, so the
+  machine carried 11 to 14 runnable jobs. The full-size build took 981 s
+  and its boot test 149 s. That commit has 35 more jobs than 389eb7a: the
+  chain proof's enable task (908 s on that run) and 34 top-level tests.
+  Pinned to two cores with taskset, a clean-clone ``.ci/run`` of 321f209,
+  before those jobs, passed in 74 minutes 40 seconds while layouts ran on
+  the other six cores. Adding the new jobs at their two-core cost we
+  estimate about 85 minutes for f77a8ec, inside the 90-minute limit with
+  little margin. The two-core run of f77a8ec has not been done.
 
 Weaknesses found by reasoning
 -----------------------------

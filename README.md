@@ -149,8 +149,8 @@ direction.
 | Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 2,785 cycles at the top level with shifts two cycles apart (0 and 4 stages not repeated since); 5,005 and 4,999 cycles in the loader's unit testbench with 66-bit segments | `make test` (fullsize_full boot_accept_s2, unit_boot budget_1, budget_2) |
 | Boot staging | at most 4 kbit | 2,787 bits of fuse data at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
-| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.5% of lines (4,529 of 4,551), 98.3% of branches (1,873 of 1,906) | `make coverage` |
-| Test plan cover points | every point hit | 149 of 149 | `make coverage` |
+| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.6% of lines (4,533 of 4,549), 98.4% of branches (1,874 of 1,905) | `make coverage` |
+| Test plan cover points | every point hit | 151 of 151 | `make coverage` |
 | Formal proofs | every property proved | every task passes, some of them bounded (see the known issues) | `make formal` |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps | `make synth-collar` |
@@ -160,8 +160,8 @@ direction.
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the seven blocks routed so far (Layout below); tj_cluster and the scheduler units not finished, and most hub units not laid out (see the known issues) | `make pnr` |
-| CI time on eight cores | about 30 minutes | 38 min 16 s for a clean clone of 389eb7a with layout jobs on two to four of the cores; the full-size bench build alone took 35 min 30 s (not met, see the known issues) | `.ci/run` |
-| CI time on two cores | at most 90 minutes | not measured since the full-size boot test joined CI; about 78 minutes estimated from CPU times (see the known issues) | `.ci/run` |
+| CI time on eight cores | about 30 minutes | 42 min 41 s for a clean clone of f77a8ec while layout jobs ran beside it with eight to ten threads (not met, see the known issues) | `.ci/run` |
+| CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; about 85 minutes estimated for f77a8ec, which adds the chain proof's enable task and 34 tests (see the known issues) | `.ci/run` |
 
 ### Layout
 
