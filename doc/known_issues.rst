@@ -12,7 +12,10 @@ Checks not in CI yet
   ``doc/formal.rst``). The analyzer's enumerated verdict and early exit are
   checked only on fail maps of up to three words (bounded at depths 9 and
   7), and the full analyzer with four spare rows and two spare columns is
-  not proved. The handshake crossing's safety properties hold to depth 56
+  not proved. The chain proof's stuck-enable task is bounded at 50 steps
+  on a chain of three one-bit pads, which holds one plain load and one
+  OPEN_ALL or OPEN_NEW answer. On a chain of 8 bits it found no failure
+  through step 54 but did not finish. The handshake crossing's safety properties hold to depth 56
   with free clocks, with tj_sync2 and with a synchronizer model that samples
   a bus changing in several bits as any mix of old and new bits for a cycle
   (see the handshake recovery depth below). Its progress
