@@ -1532,7 +1532,8 @@ Code Command     Action
                  MG_CAPTURE_NEW), then shift the marker in
 2    OPEN        LCH_OPEN to the cluster (clear, no capture), then shift
                  the marker in
-3    SHIFT       Shift up to 32 data bits (issued by a CHAIN_DATA write)
+3    SHIFT       Shift up to 32 data bits (issued by a CHAIN_DATA write,
+                 see below for a CHAIN_CTRL write of this code)
 4    UPDATE      Shift the remaining data bits as zero, check the
                  out-stream, then MG_UPDATE every collar of the cluster
 5    CLOSE       Abandon without update
@@ -1577,6 +1578,11 @@ The chain controller adds these rules:
   when L mod 32 is 1 to 15 the top 16 - (L mod 32) bits of the last read are
   zero. A CHAIN_DATA write after all L data bits are in shifts nothing and
   follows the same rule.
+- A CHAIN_CTRL write of code 3 selects the cluster in [12:8] and acts as a
+  CHAIN_DATA write of zero to it. With that cluster's load open it shifts
+  min(32, L - 32k) zero bits and counts as the k-th write, and a read of
+  CHAIN_DATA then follows step 3. With no load open it shifts nothing, and
+  CHAIN_DATA reads zero, as after a CHAIN_DATA write with no load open.
 - The CHAIN_DATA value of a cluster is kept until the next CHAIN_DATA write
   to that cluster, and it is zero after reset.
 - A CHAIN_DATA write while no chain is open shifts nothing, completes
