@@ -197,21 +197,6 @@ Checks not in CI yet
 
   The full-size figures of tj_cluster, tj_top and tj_sched come from make
   synth only.
-- **Cluster layout.** make pnr-cluster lays out tj_cluster whole at two
-  memories, with its four analyzers placed as macros of the tj_bira layout.
-  It has not completed a run, so the cluster's own logic (lane register,
-  command register, diagnosis push) has not been placed or routed. The
-  first run stopped at power grid generation (PDN-0006), because the
-  tj_bira layout then routed up to M7 and had its power pins on M6, which
-  left the cluster's grid no way to reach them. tj_bira is now laid out
-  up to M5 under its own power ring, and the cluster straps M6 over it.
-  The tj_bira figures in the README are from the earlier run up to M7.
-  The cluster's flow reads a stand-in for tj_bira
-  (``syn/cluster/tj_bira_macro.sv``) because yosys-slang cannot keep a
-  module with an interface port as a black box, and the stand-in must be
-  kept in step with the ports of tj_bira and its lane interface. The
-  sequencer block (tj_group_seq and tj_march in one shell) stops at pin
-  placement, because its 2,913 ports do not fit around the die.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check
@@ -220,6 +205,33 @@ Checks not in CI yet
 Targets missed
 --------------
 
+- **Cluster layout.** make pnr-cluster lays out tj_cluster whole at two
+  memories, with its four analyzers placed as macros of the tj_bira layout
+  (routed up to M5 under its own ring, see the README). It has not
+  completed, so the cluster's own logic (lane register, command register,
+  diagnosis push) has not been placed and routed. The attempts so far:
+
+  - The first run stopped at power grid generation (PDN-0006), because
+    tj_bira was then routed up to M7 with its power pins on M6.
+  - The second was stopped unfinished.
+  - The third stopped at power grid generation (PDN-0351), because the
+    macro grid's M5/M6 ring needs about 1.7 um between core and die. The
+    pnr-cluster line now sets a core margin of 2 um for that block only.
+  - The fourth passed the grid and placement (35,596 cells at 40%
+    utilization, 34,171 um^2 of core) and stopped in clock tree synthesis
+    (DPL-0036). The hold repair found 1,234 endpoints with hold violations
+    and inserted 13,802 hold buffers, and 2,206 of them could not be
+    placed. We have not found the cause. Our guess is that the macro's
+    Liberty view from the tj_bira abstract carries the macro's own clock
+    insertion delay as hold time at its inputs, which the cluster's clock
+    tree does not balance.
+
+  The cluster's flow reads a stand-in for tj_bira
+  (``syn/cluster/tj_bira_macro.sv``) because yosys-slang cannot keep a
+  module with an interface port as a black box, and the stand-in must be
+  kept in step with the ports of tj_bira and its lane interface. The
+  sequencer block (tj_group_seq and tj_march in one shell) stops at pin
+  placement, because its 2,913 ports do not fit around the die.
 - **CI time.** On a clean clone with a cold compiler cache, ``.ci/run``
   took 26 minutes 21 seconds on eight cores with the earlier job packing.
   Pinned to two cores it took about 90 minutes and roughly 180 CPU minutes, against

@@ -159,7 +159,7 @@ direction.
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the seven blocks routed so far (Layout below); tj_cluster and the scheduler units not finished, and most hub units not laid out (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 15 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, tj_sched, tj_regs and tj_sched_time not finished, and the four cells of tj_top's own logic in no block (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 42 min 41 s for a clean clone of f77a8ec while layout jobs ran beside it with eight to ten threads (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; about 85 minutes estimated for f77a8ec, which adds the chain proof's enable task and 34 tests (see the known issues) | `.ci/run` |
 
@@ -175,9 +175,10 @@ flow's reports. A block must stay under 40,000 cells, so:
 - tj_collar is laid out whole at its largest geometry.
 - tj_bira is laid out alone as a macro, which routes only up to M5 under
   its own power ring, and tj_cluster at two memories places four copies of
-  it. The cluster layout has not completed yet, and of its smaller units
-  tj_rchain, tj_cluster_rx and tj_link_pipe have been laid out alone (see
-  the known issues).
+  it. The cluster layout has not completed: its latest run stopped in
+  clock tree synthesis, where the hold repair could not place its buffers.
+  Of its smaller units tj_rchain, tj_cluster_rx and tj_link_pipe have been
+  laid out alone (see the known issues).
 - tj_top with every option on has 126,763 cells even at two clusters of
   four memories, so the hub is laid out unit by unit, each through a
   flat-port shell in `syn/hub/` at two clusters of four memories. tj_tap
