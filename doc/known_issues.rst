@@ -175,11 +175,12 @@ Checks not in CI yet
   at two clusters of four memories, so the hub is laid out unit by unit
   through flat-port shells in ``syn/hub/``. Routed clean at both corners:
   tj_tap, tj_diag, tj_hub_chain with tj_hub_chain_mux, tj_hub_link,
-  tj_fuse, tj_boot, tj_sched_cmp and tj_sched_scan. Still open:
+  tj_fuse, tj_boot, tj_sched_time, tj_sched_cmp and tj_sched_scan. Still
+  open:
 
-  - tj_regs (16,980 cells in synthesis) and tj_sched_time (10,767) had
-    started but were stopped by a mistake in our run queue and started
-    again late in the day. Their state is in the README.
+  - tj_regs (16,980 cells in synthesis) has not finished. Its run was
+    stopped by a mistake in our run queue, and the second run was still in
+    detailed routing when we stopped.
   - tj_sched whole has 71,204 cells when synthesized with its hierarchy
     kept, because each of its eight comparators keeps its full width, and
     36,060 when synthesized flat, where constant and narrow operands shrink

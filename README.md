@@ -159,7 +159,7 @@ direction.
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 13 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, tj_sched, tj_regs and tj_sched_time not finished, and the four cells of tj_top's own logic in no block (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 14 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, tj_sched and tj_regs not finished, and the four cells of tj_top's own logic in no block (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 42 min 41 s for a clean clone of f77a8ec while layout jobs ran beside it with eight to ten threads (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; about 85 minutes estimated for f77a8ec, which adds the chain proof's enable task and 34 tests (see the known issues) | `.ci/run` |
 
@@ -218,3 +218,5 @@ included. The commit column names the RTL each figure was measured on.
 | tj_fuse | 2 clusters of 4 memories | BC | 9,730 | 1,251 | 41% | +1,351 | +46.9 | 0 | 321f209 | `make pnr` (pnr-fuse) |
 | tj_boot | 2 clusters of 4 memories | WC | 9,956 | 1,339 | 40% | +677 | +39.5 | 0 | 321f209 | `make pnr` (pnr-boot) |
 | tj_boot | 2 clusters of 4 memories | BC | 9,956 | 1,339 | 40% | +1,318 | +47.8 | 0 | 321f209 | `make pnr` (pnr-boot) |
+| tj_sched_time | as built | WC | 12,878 | 1,492 | 22% | +612 | +41.4 | 0 | 321f209 | `make pnr` (pnr-sched_time) |
+| tj_sched_time | as built | BC | 12,878 | 1,492 | 22% | +1,424 | +52.6 | 0 | 321f209 | `make pnr` (pnr-sched_time) |
