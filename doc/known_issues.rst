@@ -232,7 +232,10 @@ Targets missed
   module with an interface port as a black box, and the stand-in must be
   kept in step with the ports of tj_bira and its lane interface. The
   sequencer block (tj_group_seq and tj_march in one shell) stops at pin
-  placement, because its 2,913 ports do not fit around the die.
+  placement, because its 2,913 ports do not fit around the die. Of the
+  other cluster units laid out alone, tj_cluster_link at 32 memories was
+  still in detailed routing when we stopped, and tj_cluster_diag has not
+  been run.
 - **CI time.** On a clean clone with a cold compiler cache, ``.ci/run``
   took 26 minutes 21 seconds on eight cores with the earlier job packing.
   Pinned to two cores it took about 90 minutes and roughly 180 CPU minutes, against
