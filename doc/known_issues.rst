@@ -302,8 +302,8 @@ Targets missed
   cold compiler cache) passed in 42 minutes 41 seconds on eight cores,
   while four layout jobs ran beside it with eight to ten threads, so the
   machine carried 11 to 14 runnable jobs. The full-size build took 981 s
-  and its boot test 149 s. That commit has 35 more jobs than 389eb7a: the
-  chain proof's enable task (908 s on that run) and 34 top-level tests.
+  and its boot test 149 s. That commit has 34 more jobs than 321f209: the
+  chain proof's enable task (908 s on that run) and 33 top-level tests.
   Pinned to two cores with taskset, a clean-clone ``.ci/run`` of 321f209,
   before those jobs, passed in 74 minutes 40 seconds while layouts ran on
   the other six cores. Adding the new jobs at their two-core cost we

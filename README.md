@@ -161,7 +161,7 @@ direction.
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 14 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, tj_sched and tj_regs not finished, and the four cells of tj_top's own logic in no block (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 42 min 41 s for a clean clone of f77a8ec while layout jobs ran beside it with eight to ten threads (not met, see the known issues) | `.ci/run` |
-| CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; about 85 minutes estimated for f77a8ec, which adds the chain proof's enable task and 34 tests (see the known issues) | `.ci/run` |
+| CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; about 85 minutes estimated for f77a8ec, which adds the chain proof's enable task and 33 tests (see the known issues) | `.ci/run` |
 
 ### Layout
 
