@@ -2,6 +2,7 @@
 """Compile and run the testbenches, run lint and elaboration, and count the results."""
 
 import argparse
+import collections
 import concurrent.futures
 import heapq
 import importlib.util
@@ -451,6 +452,7 @@ def main():
     if args.coverage:
         data = [build / name / f"{test[0]}.cov.dat" for name, _, _, _, tests in selected for test in tests]
         results += coverage_report(build, [path for path in data if path.exists()])
+    outcomes = collections.Counter()
     for ident in order:
         row, outcome = mutant_jobs[ident].result()
         log = build / "mutants" / row["id"] / "run.log"
@@ -458,6 +460,10 @@ def main():
         note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
         print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}", flush=True)
         results.append((f"mutant/{row['id']}", ok, 0.0, log))
+        outcomes[outcome + (" and waived" if outcome == "survived" and row["id"] in waived else "")] += 1
+    if order:
+        counts = ", ".join(f"{number} {outcome}" for outcome, number in sorted(outcomes.items()))
+        print(f"mutants: {len(order)} rows, {counts}", flush=True)
     pool.shutdown()
 
     # SUMMARY
