@@ -208,8 +208,15 @@ pnr-sched: export SYNTH_HIERARCHICAL := 0
 # The cluster's grid puts an M5/M6 ring around the core for the analyzer macros, which needs
 # about 1.7 um between core and die against the flow's 1 um.
 pnr-cluster: private export CORE_MARGIN := 2
-.PHONY: $(addprefix pnr-,$(PNR_BLOCKS))
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+# tj_top itself must hold no cell, because it is not laid out as a block. Synthesis with the hierarchy
+# kept at the layout size fails on any cell of its own after processes are mapped.
+$(addprefix top-wiring-,$(BUILDS)): top-wiring-%:
+	@mkdir -p $(BUILD)/pnr
+	$(YOSYS) -q -l $(BUILD)/pnr/top_wiring_$*.log -p "read_slang --keep-hierarchy --top tj_top -G N_CLUSTERS=2 \
+	  -G N_MEMS=4 $(SLANGP_$*) -f $(RTL_F_$*) $(MACROS_$*); hierarchy -top tj_top; proc; opt_clean; \
+	  select -assert-none tj_top/t:\$$*"
+.PHONY: $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix top-wiring-,$(BUILDS))
+pnr: $(addprefix top-wiring-,$(BUILDS)) $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	TJ_AS_MACRO=$(if $(filter $*,$(PNR_AS_MACRO)),1,0) \

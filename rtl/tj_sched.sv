@@ -6,13 +6,19 @@ module tj_sched
     parameter int N_MEMS = 4,
     parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = '0
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              boot_busy_i,
-    input logic              fuse_busy_i,
-          tj_sched_if.sched  ctl,
-          tj_prog_if.march   prog,
-          tj_launch_if.sched launch     [N_CLUSTERS]
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               boot_busy_i,
+    input  logic                               fuse_busy_i,
+    input  logic                               boot_done_i,
+    input  logic                               release_i,
+    input  logic              [N_CLUSTERS-1:0] link_error_i,
+    output logic                               chain_taken_o,
+    output logic                               link_error_o,
+    output logic                               repair_done_o,
+           tj_sched_if.sched                   ctl,
+           tj_prog_if.march                    prog,
+           tj_launch_if.sched                  launch       [N_CLUSTERS]
 );
 
   // SIZES OF THE TIME AND WORK ESTIMATES
@@ -115,6 +121,7 @@ module tj_sched
   logic                                                done_q;
   logic                                                abort_q;
   logic                                                any_fail_q;
+  logic                                                repair_done_q;
   phase_sel_t                                          phases_q;
   logic        [      POWER_W-1:0]                     budget_q;
   logic        [   APB_DATA_W-1:0]                     policy_q;
@@ -918,4 +925,20 @@ module tj_sched
   assign ctl.result_ack = result_ack_q;
   assign ctl.result_refused = result_refused_q;
   assign ctl.result_data = result_data_q;
+
+  // HUB STATUS
+  // A loader or fuse pass owns every cluster's chain while it is busy.
+  assign chain_taken_o = boot_busy_i || fuse_busy_i;
+  assign link_error_o  = link_error_i != '0;
+
+  // The loader's done and CTRL.RELEASE both raise repair done, and only reset clears it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_done_q <= 1'b0;
+    end else if (release_i || boot_done_i) begin
+      repair_done_q <= 1'b1;
+    end
+  end
+
+  assign repair_done_o = repair_done_q;
 endmodule

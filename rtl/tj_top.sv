@@ -125,7 +125,7 @@ module tj_top
   error_e [ERR_SOURCES-1:0] err_code;
   net_status_t [N_CLUSTERS-1:0] link_status;
   logic [N_CLUSTERS-1:0] link_error;
-  logic repair_done_q;
+  logic chain_taken;
 
   // Diagnosis words of every cluster
   logic [N_CLUSTERS-1:0] diag_valid;
@@ -168,7 +168,7 @@ module tj_top
       .link_status_i (link_status),
       .err_valid_i   (err_valid),
       .err_code_i    (err_code),
-      .repair_done_i (repair_done_q),
+      .repair_done_i (repair_done),
       .release_o     (release_flag),
       .release_send_o(release_send),
       .irq_o         (irq)
@@ -180,13 +180,19 @@ module tj_top
       .N_MEMS    (N_MEMS),
       .TYPE_MAP  (TYPE_MAP)
   ) u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .boot_busy_i(boot_busy),
-      .fuse_busy_i(fuse_busy),
-      .ctl        (sched_bus),
-      .prog       (prog_bus),
-      .launch     (launch_bus)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .boot_busy_i  (boot_busy),
+      .fuse_busy_i  (fuse_busy),
+      .boot_done_i  (boot_done),
+      .release_i    (release_flag),
+      .link_error_i (link_error),
+      .chain_taken_o(chain_taken),
+      .link_error_o (err_valid[ERR_LINKS]),
+      .repair_done_o(repair_done),
+      .ctl          (sched_bus),
+      .prog         (prog_bus),
+      .launch       (launch_bus)
   );
 
   // CLUSTER LINKS
@@ -200,7 +206,7 @@ module tj_top
         .access      (chain_bus[c]),
         .port        (engine_port[c]),
         .type_table_i(type_table),
-        .taken_i     (boot_busy || fuse_busy)
+        .taken_i     (chain_taken)
     );
 
     tj_hub_chain_mux u_chain_mux (
@@ -233,8 +239,7 @@ module tj_top
     );
   end
 
-  assign err_valid[ERR_LINKS] = link_error != '0;
-  assign err_code[ERR_LINKS]  = ERR_LINK;
+  assign err_code[ERR_LINKS] = ERR_LINK;
 
   // TAP
   if (HAS_TAP) begin : g_tap
@@ -351,18 +356,6 @@ module tj_top
     assign unused_fuse = ^{fuse_rdata, fuse_regs_bus.req, fuse_regs_bus.write, fuse_regs_bus.addr, fuse_regs_bus.wdata,
                            boot_status};
   end
-
-  // REPAIR DONE
-  // The loader's done and CTRL.RELEASE both raise it, and only reset clears it.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      repair_done_q <= 1'b0;
-    end else if (release_flag || boot_done) begin
-      repair_done_q <= 1'b1;
-    end
-  end
-
-  assign repair_done = repair_done_q;
 
   // DIAGNOSIS LOG
   if (HAS_DIAG) begin : g_diag

@@ -14,6 +14,14 @@ module tj_sched_hub_syn
     input logic boot_busy_i,
     input logic fuse_busy_i,
 
+    // HUB STATUS
+    input  logic                  boot_done_i,
+    input  logic                  release_i,
+    input  logic [N_CLUSTERS-1:0] link_error_i,
+    output logic                  chain_taken_o,
+    output logic                  link_error_o,
+    output logic                  repair_done_o,
+
     // RUN COMMAND
     input logic                                     start_i,
     input logic                                     abort_cmd_i,
@@ -139,13 +147,19 @@ module tj_sched_hub_syn
       .N_MEMS    (N_MEMS),
       .TYPE_MAP  (TYPE_MAP)
   ) u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .boot_busy_i(boot_busy_i),
-      .fuse_busy_i(fuse_busy_i),
-      .ctl        (ctl),
-      .prog       (prog),
-      .launch     (launch)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .boot_busy_i  (boot_busy_i),
+      .fuse_busy_i  (fuse_busy_i),
+      .boot_done_i  (boot_done_i),
+      .release_i    (release_i),
+      .link_error_i (link_error_i),
+      .chain_taken_o(chain_taken_o),
+      .link_error_o (link_error_o),
+      .repair_done_o(repair_done_o),
+      .ctl          (ctl),
+      .prog         (prog),
+      .launch       (launch)
   );
 
 endmodule

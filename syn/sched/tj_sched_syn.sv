@@ -25,6 +25,14 @@ module tj_sched_syn
     input logic                                     boot_busy,
     input logic                                     fuse_busy,
 
+    // HUB STATUS
+    input  logic                  boot_done,
+    input  logic                  release_flag,
+    input  logic [N_CLUSTERS-1:0] link_error,
+    output logic                  chain_taken,
+    output logic                  link_error_any,
+    output logic                  repair_done,
+
     // RUN STATUS
     output logic                  busy,
     output logic                  done,
@@ -72,6 +80,12 @@ module tj_sched_syn
   // INPUT REGISTERS
   logic                                     boot_busy_q;
   logic                                     fuse_busy_q;
+  logic                                     boot_done_q;
+  logic                                     release_flag_q;
+  logic        [N_CLUSTERS-1:0]             link_error_q;
+  logic                                     chain_taken_d;
+  logic                                     link_error_any_d;
+  logic                                     repair_done_d;
   logic                                     start_q;
   logic                                     abort_cmd_q;
   phase_sel_t                               phases_q;
@@ -94,6 +108,9 @@ module tj_sched_syn
   always_ff @(posedge clk) begin
     boot_busy_q         <= boot_busy;
     fuse_busy_q         <= fuse_busy;
+    boot_done_q         <= boot_done;
+    release_flag_q      <= release_flag;
+    link_error_q        <= link_error;
     start_q             <= start;
     abort_cmd_q         <= abort_cmd;
     phases_q            <= phases;
@@ -139,13 +156,19 @@ module tj_sched_syn
       .N_MEMS    (N_MEMS),
       .TYPE_MAP  (TYPE_MAP)
   ) u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .boot_busy_i(boot_busy_q),
-      .fuse_busy_i(fuse_busy_q),
-      .ctl        (ctl),
-      .prog       (prog),
-      .launch     (launch)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .boot_busy_i  (boot_busy_q),
+      .fuse_busy_i  (fuse_busy_q),
+      .boot_done_i  (boot_done_q),
+      .release_i    (release_flag_q),
+      .link_error_i (link_error_q),
+      .chain_taken_o(chain_taken_d),
+      .link_error_o (link_error_any_d),
+      .repair_done_o(repair_done_d),
+      .ctl          (ctl),
+      .prog         (prog),
+      .launch       (launch)
   );
 
   // OUTPUT REGISTERS
@@ -159,6 +182,9 @@ module tj_sched_syn
     result_ack     <= ctl.result_ack;
     result_refused <= ctl.result_refused;
     result_data    <= ctl.result_data;
+    chain_taken    <= chain_taken_d;
+    link_error_any <= link_error_any_d;
+    repair_done    <= repair_done_d;
   end
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_port

@@ -123,13 +123,19 @@ module fv_sched
       .N_MEMS    (N_MEMS),
       .TYPE_MAP  (TYPE_MAP)
   ) u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .boot_busy_i(boot_busy),
-      .fuse_busy_i(fuse_busy),
-      .ctl        (sched_bus),
-      .prog       (prog_bus),
-      .launch     (launch_bus)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .boot_busy_i  (boot_busy),
+      .fuse_busy_i  (fuse_busy),
+      .boot_done_i  (1'b0),
+      .release_i    (release_flag),
+      .link_error_i ('0),
+      .chain_taken_o(),
+      .link_error_o (),
+      .repair_done_o(),
+      .ctl          (sched_bus),
+      .prog         (prog_bus),
+      .launch       (launch_bus)
   );
 
   // FREE REQUESTERS AND ANSWERS
