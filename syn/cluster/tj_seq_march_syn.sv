@@ -10,7 +10,7 @@ module tj_seq_march_syn
     output logic [SHIFT_LANES-1:0] shift_out_o
 );
 
-  // The units have 2,913 port bits, which do not fit around a die of their
+  // The units have 2,914 port bits, which do not fit around a die of their
   // size. Every input is loaded from a shift register and every output is
   // folded into a registered XOR shift register, so synthesis keeps all of
   // both units and their paths are timed register to register.
