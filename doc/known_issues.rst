@@ -173,7 +173,9 @@ Checks not in CI yet
 - **Layout coverage.** make pnr runs outside CI and has laid out only
   part of the design. tj_top with every option on has 126,763 cells even
   at two clusters of four memories, so the hub is laid out unit by unit
-  through flat-port shells in ``syn/hub/``. Routed clean at both corners:
+  through flat-port shells in ``syn/hub/``. tj_top itself holds no cell,
+  which make pnr checks first (top-wiring-min and top-wiring-full). Routed
+  clean at both corners:
   tj_tap, tj_diag, tj_hub_chain with tj_hub_chain_mux, tj_hub_link,
   tj_fuse, tj_boot, tj_sched_time, tj_sched_cmp and tj_sched_scan. Still
   open:
@@ -187,11 +189,9 @@ Checks not in CI yet
     them. make pnr-sched takes it flat at two clusters of four memories. It
     has not been run. tj_sched_scan was laid out with an empty type map,
     not with tj_top's, so the scan as tj_top places it is laid out only
-    inside that flat tj_sched.
-  - tj_top's own logic outside its unit instances is four cells (the
-    repair_done flop and three OR gates), which no laid-out block holds.
-    yosys-slang cannot keep the units with interface ports as black boxes,
-    so a block for them needs those cells moved into units.
+    inside that flat tj_sched. The repair-done flop and the OR gates of the
+    chain owner and the link error are in tj_sched too, so they are also
+    laid out only there.
   - The shift spacing changed tj_hub_chain, tj_boot and tj_fuse, and the
     answer time-out changed tj_hub_link, after their layouts on 321f209.
     They have not been laid out again.
@@ -230,12 +230,22 @@ Targets missed
   The cluster's flow reads a stand-in for tj_bira
   (``syn/cluster/tj_bira_macro.sv``) because yosys-slang cannot keep a
   module with an interface port as a black box, and the stand-in must be
-  kept in step with the ports of tj_bira and its lane interface. The
-  sequencer block (tj_group_seq and tj_march in one shell) stops at pin
-  placement, because its 2,913 ports do not fit around the die. Of the
+  kept in step with the ports of tj_bira and its lane interface. Of the
   other cluster units laid out alone, tj_cluster_link at 32 memories was
   still in detailed routing when we stopped, and tj_cluster_diag has not
   been run.
+
+  The sequencer block (tj_group_seq and tj_march in one shell) stopped at
+  pin placement while its shell had flat ports, because their 2,914 bits
+  did not fit around the die. Its shell now loads the unit inputs from
+  eight registered shift lanes and folds the outputs into eight
+  registered XOR shift lanes, so the block has 18 pins. In the synthesis
+  step of make pnr-sequencer, tj_group_seq has 4,305 cells and tj_march
+  3,648, with the same 759 and 301 flops as in the flat-port shell, where
+  the same flow gave 4,305 and 3,627. The shell adds 3,464 cells of its
+  own, 11,417 in all. make pnr-sequencer on 0576a00 routed it with no
+  router DRC violation and no negative slack at either corner (see the
+  README), so it no longer stands among the missed targets.
 - **CI time.** On a clean clone with a cold compiler cache, ``.ci/run``
   took 26 minutes 21 seconds on eight cores with the earlier job packing.
   Pinned to two cores it took about 90 minutes and roughly 180 CPU minutes, against

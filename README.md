@@ -159,7 +159,7 @@ direction.
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 14 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, tj_sched and tj_regs not finished, and the four cells of tj_top's own logic in no block (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 15 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, tj_sched and tj_regs not finished (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 42 min 41 s for a clean clone of f77a8ec while layout jobs ran beside it with eight to ten threads (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; about 85 minutes estimated for f77a8ec, which adds the chain proof's enable task and 33 tests (see the known issues) | `.ci/run` |
 
@@ -179,6 +179,12 @@ flow's reports. A block must stay under 40,000 cells, so:
   clock tree synthesis, where the hold repair could not place its buffers.
   Of its smaller units tj_rchain, tj_cluster_rx and tj_link_pipe have been
   laid out alone (see the known issues).
+- tj_group_seq and tj_march are laid out together. Their 2,914 port bits
+  do not fit around a die of their size, so the shell
+  (`syn/cluster/tj_seq_march_syn.sv`) loads every unit input from eight
+  registered shift lanes and folds every output into eight registered XOR
+  shift lanes. The block has 18 pins, synthesis keeps both units whole,
+  and their paths are timed between registers.
 - tj_top with every option on has 126,763 cells even at two clusters of
   four memories, so the hub is laid out unit by unit, each through a
   flat-port shell in `syn/hub/` at two clusters of four memories. tj_tap
@@ -186,6 +192,10 @@ flow's reports. A block must stay under 40,000 cells, so:
   pin-heavy shells get a lower utilization so their pins fit around the
   die. The hub units not laid out yet, and the hub units whose RTL changed
   after their layout, are listed in the known issues.
+- tj_top itself is only wiring between its units. The repair-done flop
+  and the OR gates of the chain owner and the link error sit in tj_sched.
+  make pnr first synthesizes tj_top with its hierarchy kept and fails if
+  it holds a cell of its own (top-wiring-min and top-wiring-full).
 
 Cells are the standard cells after routing, tap cells and buffers
 included. The commit column names the RTL each figure was measured on.
@@ -196,6 +206,8 @@ included. The commit column names the RTL each figure was measured on.
 | tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | BC | 3,369 | 434 | 47% | +1,412 | +44.0 | 0 | 389eb7a | `make pnr` (pnr-collar) |
 | tj_bira | alone, as a macro routed up to M5 | WC | 22,447 | 2,815 | 41% | +829 | +43.6 | 0 | 321f209 | `make pnr` (pnr-bira) |
 | tj_bira | alone, as a macro routed up to M5 | BC | 22,447 | 2,815 | 41% | +1,494 | +46.9 | 0 | 321f209 | `make pnr` (pnr-bira) |
+| tj_group_seq with tj_march | shift-lane shell, 18 pins | WC | 11,867 | 2,250 | 42% | +1,362 | +44.3 | 0 | 0576a00 | `make pnr` (pnr-sequencer) |
+| tj_group_seq with tj_march | shift-lane shell, 18 pins | BC | 11,867 | 2,250 | 42% | +1,744 | +27.6 | 0 | 0576a00 | `make pnr` (pnr-sequencer) |
 | tj_rchain | as built | WC | 732 | 87 | 44% | +1,673 | +64.1 | 0 | 389eb7a | `make pnr` (pnr-rchain) |
 | tj_rchain | as built | BC | 732 | 87 | 44% | +1,856 | +48.5 | 0 | 389eb7a | `make pnr` (pnr-rchain) |
 | tj_link_pipe | 4 stages | WC | 434 | 81 | 50% | +1,743 | +27.1 | 0 | 8e6a025 | `make pnr` (pnr-pipe) |
