@@ -759,13 +759,15 @@ Model check
 
 The link protocol is model-checked at message level in dv/model/link/tj_link.m,
 one hub port and one cluster. ``make model`` runs it through rumur. It
-explores about 2.6 million states in under a minute and finds no error.
+explores about 3.2 million states in under a minute and finds no error.
 
 The model holds two beats in flight in each direction. Chain shifts and
 upstream chain bits share the queue with the beats, so their order is kept.
 Any part can be reset at any step: the hub alone, the cluster alone, or a chip
 reset in which the hub, the cluster and both pipes each enter reset once, in
-any order. A pipe in reset loses every beat in it. Traffic comes in three
+any order. A pipe in reset loses every beat in it. While the cluster is in
+reset, the hub may give up an owed answer at any step and take the link down,
+as the answer time-out does. Traffic comes in three
 scenarios, chosen at the start so that the state space is a sum and not a
 product:
 
