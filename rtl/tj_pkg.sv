@@ -87,6 +87,49 @@ package tj_pkg;
 
   localparam int TYPE_ENTRY_W = $bits(type_entry_t);
 
+  // DEFAULT TYPES
+  // cluster 0: types 0, 0, 2, 2; cluster 1: type 1
+  localparam logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] DEFAULT_TYPE_MAP = {
+    {(MAX_CLUSTERS * MAX_MEMS * TYPE_W - 144) {1'b0}}, 16'h1111, 112'h0, 16'h2200
+  };
+
+  localparam type_entry_t [TYPES-1:0] DEFAULT_TYPE_RESET = '{
+      0: '{
+          weight: 8'd10,
+          row_key: 11'h000,
+          col_high: 1'b0,
+          spare_cols: 2'd1,
+          spare_rows: 3'd2,
+          latency: 2'd1,
+          col_bits: 3'd2,
+          width: 8'd32,
+          addr_bits: 4'd8
+      },
+      1: '{
+          weight: 8'd8,
+          row_key: 11'h015,
+          col_high: 1'b0,
+          spare_cols: 2'd2,
+          spare_rows: 3'd4,
+          latency: 2'd2,
+          col_bits: 3'd3,
+          width: 8'd16,
+          addr_bits: 4'd10
+      },
+      2: '{
+          weight: 8'd12,
+          row_key: 11'h005,
+          col_high: 1'b1,
+          spare_cols: 2'd0,
+          spare_rows: 3'd1,
+          latency: 2'd3,
+          col_bits: 3'd2,
+          width: 8'd72,
+          addr_bits: 4'd9
+      },
+      default: '0
+  };
+
   function automatic logic [3:0] row_bits_of(type_entry_t entry);
     return entry.addr_bits - 4'(entry.col_bits);
   endfunction

@@ -4,46 +4,8 @@ module tj_regs_syn
 #(
     parameter int N_CLUSTERS = 2,
     parameter int N_MEMS = 4,
-    // tj_top's own defaults
-    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = {
-      {(MAX_CLUSTERS * MAX_MEMS * TYPE_W - 144) {1'b0}}, 16'h1111, 112'h0, 16'h2200
-    },
-    parameter type_entry_t [TYPES-1:0] TYPE_RESET = '{
-        0: '{
-            weight: 8'd10,
-            row_key: 11'h000,
-            col_high: 1'b0,
-            spare_cols: 2'd1,
-            spare_rows: 3'd2,
-            latency: 2'd1,
-            col_bits: 3'd2,
-            width: 8'd32,
-            addr_bits: 4'd8
-        },
-        1: '{
-            weight: 8'd8,
-            row_key: 11'h015,
-            col_high: 1'b0,
-            spare_cols: 2'd2,
-            spare_rows: 3'd4,
-            latency: 2'd2,
-            col_bits: 3'd3,
-            width: 8'd16,
-            addr_bits: 4'd10
-        },
-        2: '{
-            weight: 8'd12,
-            row_key: 11'h005,
-            col_high: 1'b1,
-            spare_cols: 2'd0,
-            spare_rows: 3'd1,
-            latency: 2'd3,
-            col_bits: 3'd2,
-            width: 8'd72,
-            addr_bits: 4'd9
-        },
-        default: '0
-    },
+    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = DEFAULT_TYPE_MAP,
+    parameter type_entry_t [TYPES-1:0] TYPE_RESET = DEFAULT_TYPE_RESET,
     parameter int ERR_SOURCES = 3
 ) (
     input logic clk,

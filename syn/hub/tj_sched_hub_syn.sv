@@ -5,9 +5,7 @@ module tj_sched_hub_syn
     parameter int N_CLUSTERS = 2,
     parameter int N_MEMS = 4,
     // tj_top's own default
-    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = {
-      {(MAX_CLUSTERS * MAX_MEMS * TYPE_W - 144) {1'b0}}, 16'h1111, 112'h0, 16'h2200
-    }
+    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = DEFAULT_TYPE_MAP
 ) (
     input logic clk,
     input logic rst_n,

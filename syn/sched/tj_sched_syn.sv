@@ -5,9 +5,7 @@ module tj_sched_syn
     parameter int N_CLUSTERS = 32,
     parameter int N_MEMS = 32,
     // same map as the default of tj_top
-    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = {
-      {(MAX_CLUSTERS * MAX_MEMS * TYPE_W - 144) {1'b0}}, 16'h1111, 112'h0, 16'h2200
-    }
+    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = DEFAULT_TYPE_MAP
 ) (
     input logic clk,
     input logic rst_n,
