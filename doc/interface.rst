@@ -1248,7 +1248,10 @@ a compared read the collar compares the read data with the tile of cycle t
 replicated across the word. The failing-bit vector is (read data XOR expected)
 masked to bits below WIDTH, and in RMODE_COL_MAP further masked to bits below
 Cs. A compared read with a nonzero vector puts a failing word on resp_o in
-cycle t + 2 + LATENCY.
+cycle t + 2 + LATENCY, and resp_o carries fail = 1 in no other cycle. A reset
+drops the compared reads still in the collar, so after a reset no failing word
+comes before that of a read presented after it, whatever the memory port
+holds.
 
 The cluster selects the four lane responses and registers them before the
 analyzers. A failing word therefore reaches its analyzer in cycle
@@ -1595,6 +1598,12 @@ The chain controller adds these rules:
   the chain controller busy, and its APB write waiting, until every collar
   of the cluster has applied MG_UPDATE.
 - An OPEN command while a chain is open starts a new load.
+- An OPEN that the cluster refuses because a group runs there (see
+  `Cluster rules`_) opens no load. Its write completes without PSLVERR, and
+  CHAIN_CTRL.open reads 0 and CHAIN_CTRL.error reads 1 after it. A CHAIN_DATA
+  write then shifts nothing, and START is not refused for it. Outside a run
+  this happens only after a link fault, such as a DN_LAUNCH that the hub never
+  sent.
 
 
 Analyzer
