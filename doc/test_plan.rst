@@ -169,12 +169,23 @@ real-power check at the collars runs in every test.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
+   * - link_reset_compare
+     - small, small_full
+     - Three resets of one cluster, 1 to 10 cycles long, while its collars compare reads. A
+       monitor at every collar requires each failing word on resp_o to follow a compared read of
+       that collar by 2 + LATENCY cycles with no reset in between. ERR_LINK after each reset, the
+       cluster's fault bit, and a checked run afterwards.
    * - meet_table_open, meet_two_chains, meet_held_reset
      - small
      - A type table write while a chain is open (CHAIN_CTRL.length follows the table, the load
        keeps the length of its OPEN), OPEN of a second cluster with the first still open (START
        refused until both are closed, the first load intact), and a RESULT read sent to a
        cluster held in reset for 400 cycles, refused only after the reset ends.
+   * - meet_open_group
+     - small, small_full
+     - OPEN of a cluster that runs a group started by an injected DN_LAUNCH. The cluster answers
+       refused, CHAIN_CTRL shows no load open and the error bit, a CHAIN_DATA write shifts
+       nothing, the stray UP_DONE records ERR_LINK, and START is taken afterwards.
    * - meet_program_open, meet_regacc_chain
      - small_full
      - PROGRAM written while an APB chain is open and RELEASE written during the pass. The pass

@@ -38,6 +38,9 @@ package tb_sram_pkg;
     bit record = 1;
     int port_errors;
     string port_error_text;
+    int read_fails;  // failing words on the collar's resp_o that follow a compared read
+    int stray_fails;  // failing words with no compared read 2 + latency cycles before
+    longint unsigned first_stray;
 
     function new(int number, type_entry_t entry);
       this.number = number;
@@ -151,6 +154,16 @@ package tb_sram_pkg;
         data = (data & ~mask) | (value & mask);
       end
       return data & width_mask;
+    endfunction
+
+    // COLLAR RESPONSES
+    function void note_fail(bit after_read);
+      if (after_read) begin
+        read_fails++;
+      end else begin
+        if (stray_fails == 0) first_stray = cycle;
+        stray_fails++;
+      end
     endfunction
 
     // OPERATION LOG

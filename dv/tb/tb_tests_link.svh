@@ -518,6 +518,51 @@ class test_link_late_ready extends tb_link_test;
   endtask
 endclass
 
+// CLUSTER RESET WITH COMPARED READS IN FLIGHT
+// Each round resets the last cluster while its collars compare reads, for 1 to 10 cycles. No
+// collar may put a failing word on resp_o without a compared read of its own 2 + LATENCY
+// cycles before, whatever its memory port holds after the reset.
+class test_link_reset_compare extends tb_link_test;
+  virtual task body();
+    int cluster = N_CLUSTERS - 1;
+    int read_fails = 0;
+    bit done;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    foreach (list[k]) void'(env.fault_map(list[k]).add_cell(STUCK1, 2, 1, 0));
+    standard_setup();
+    env.enable_only(list);
+
+    for (int round = 0; round < 3; round++) begin
+      int waited = 0;
+      env.start(CTRL_ALL);
+      while (!(cmd_now[cluster].op_valid && cmd_now[cluster].op_compare && !cmd_now[cluster].op_write) &&
+             waited++ < 200_000)
+        @(env.sys.cb);
+      env.check(waited < 200_000, $sformatf("no compared read on cluster %0d", cluster));
+      in_window = 1;
+      env.pulse_reset(BLOCK_CLUSTER, cluster, $urandom_range(0, 3), $urandom_range(1, 10));
+      env.wait_done(400_000, done);
+      if (!done) return;
+      wait_links("a cluster reset during compared reads");
+      in_window = 0;
+      expect_error(ERR_LINK, "a cluster reset during compared reads");
+    end
+    expect_faults(32'(1) << cluster, "cluster resets during compared reads");
+
+    foreach (srams[num]) begin
+      read_fails += srams[num].read_fails;
+      if (srams[num].stray_fails != 0)
+        env.fail($sformatf("memory %s: %0d failing words on resp_o without a compared read, the first in cycle %0d",
+                           tb_scoreboard::mem_name(num), srams[num].stray_fails, srams[num].first_stray));
+    end
+    env.check(read_fails > 0, "no failing word on any resp_o");
+    $display("[%0d] %0d failing words on resp_o, each after a compared read", cycle, read_fails);
+    checked_run();
+  endtask
+endclass
+
 // CHAIN WRITE ACROSS A CLUSTER RESET
 // The shifts of a CHAIN_DATA write are lost in the reset cluster, so the write must end with a
 // refusal once UP_HELLO arrives, never by waiting for bits that will not come.

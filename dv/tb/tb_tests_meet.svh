@@ -253,6 +253,95 @@ class test_meet_regacc_chain extends tb_tap_test;
   endtask
 endclass
 
+// OPEN OF A CLUSTER THAT RUNS A GROUP
+// A DN_LAUNCH put on the link starts a group that the hub never launched, so the cluster
+// refuses the OPEN that meets it. The refused OPEN leaves no load open: CHAIN_DATA shifts
+// nothing, and START is taken once the stray group is done.
+class test_meet_open_group extends tb_link_test;
+  virtual task body();
+    int cluster = N_CLUSTERS - 1;
+    int num = -1;
+    int index[$];
+    dn_launch_t launch = '0;
+    bit [LINK_PAYLOAD_W-1:0] payload = '0;
+    link_beat_t beats[$];
+    tb_message_t seen[$];
+    up_chain_t answer = '0;
+    bit answered = 0;
+    bit done = 0;
+    bit slverr;
+    bit [31:0] word;
+    int waited = 0;
+    int length = table_length(env.types, cluster);
+
+    process::self().srandom(env.seed);
+    pick_memories();
+
+    // The stray group runs on the largest memory of the cluster, without faults, so it lasts
+    // longest and repairs nothing.
+    for (int m = 0; m < N_MEMS; m++)
+      if (num < 0 || env.entry_of(tb_env::number(cluster, m)).addr_bits > env.entry_of(num).addr_bits)
+        num = tb_env::number(cluster, m);
+    index = list.find_first_index(x) with (x == num);
+    if (index.size() != 0) list.delete(index[0]);
+    env.fault_map(num).clear();
+    standard_setup();
+    env.idle(200);
+
+    // stray launch
+    launch.entry = env.entry_of(num);
+    launch.phases.array = 1'b1;
+    launch.lane_valid = 4'b0001;
+    launch.lane_mem[0] = MEM_IDX_W'(num % MAX_MEMS);
+    payload[$bits(dn_launch_t)-1:0] = launch;
+    beats.push_back(beat(1, int'(DN_LAUNCH), LINK_DATA_W'(payload[LINK_HEAD_W-1:0])));
+    beats.push_back(beat(0, 0, payload[LINK_HEAD_W+:LINK_BODY_W]));
+    tb_link_pkg::clear_logs();
+    env.inject_beats(0, cluster, beats);
+    while (cmd_now[cluster].lane_valid == '0 && waited++ < 1000) @(env.sys.cb);
+    env.check(cmd_now[cluster].lane_valid != '0, $sformatf("no group started on cluster %0d", cluster));
+
+    // OPEN while the group runs
+    env.apb.write_status(REG_CHAIN_CTRL, 32'(CHAIN_OPEN) | (32'(cluster) << 8), slverr);
+    env.check(!slverr, "OPEN of a cluster running a group ended with PSLVERR");
+    messages(up_log[cluster], seen);
+    foreach (seen[k]) begin
+      env.check(seen[k].op != int'(UP_DONE), "the stray group ended before the OPEN was answered");
+      if (seen[k].op == int'(UP_CHAIN)) begin
+        answer = up_chain_t'(seen[k].payload[$bits(up_chain_t)-1:0]);
+        answered = 1;
+      end
+    end
+    env.check(answered && answer.refused && answer.cmd == LCH_OPEN,
+              $sformatf("cluster %0d answered the OPEN with UP_CHAIN %0d, refused %0d, command %0d", cluster,
+                        answered, answer.refused, answer.cmd));
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(word[2:0] == 3'b100 && word[12:8] == 5'(cluster),
+              $sformatf("CHAIN_CTRL 0x%08h after a refused OPEN, expected cluster %0d not busy, not open, error",
+                        word, cluster));
+    env.apb.write(REG_CHAIN_DATA, 32'hFFFF_FFFF);
+    env.check_waits("CHAIN_DATA write after a refused OPEN", 5);
+    env.apb.read(REG_CHAIN_DATA, word);
+    env.check(word == 0, $sformatf("CHAIN_DATA 0x%08h after a write with no load open", word));
+
+    // the stray group ends with an UP_DONE that the hub did not wait for
+    waited = 0;
+    while (!done && waited < 400_000) begin
+      env.idle(100);
+      waited += 100;
+      messages(up_log[cluster], seen);
+      foreach (seen[k]) if (seen[k].op == int'(UP_DONE)) done = 1;
+    end
+    env.check(done, "no UP_DONE for the stray launch");
+    env.idle(20);
+    expect_error(ERR_LINK, "a stray UP_DONE");
+    expect_faults(32'(1) << cluster, "a stray UP_DONE");
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(int'(word[27:16]) == length && !word[1], $sformatf("CHAIN_CTRL 0x%08h after the stray group", word));
+    checked_run();
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic tb_test create_meet_test(string name);
   case (name)
@@ -270,6 +359,10 @@ function automatic tb_test create_meet_test(string name);
     end
     "meet_held_reset": begin
       test_meet_held_reset t = new();
+      return t;
+    end
+    "meet_open_group": begin
+      test_meet_open_group t = new();
       return t;
     end
     "meet_regacc_chain": begin

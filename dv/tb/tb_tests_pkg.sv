@@ -149,6 +149,10 @@ package tb_tests_pkg;
           test_link_late_ready t = new();
           test = t;
         end
+        "link_reset_compare": begin
+          test_link_reset_compare t = new();
+          test = t;
+        end
         "link_chain_reset": begin
           test_link_chain_reset t = new();
           test = t;

@@ -361,6 +361,29 @@ module tb_top;
 
       initial tb_env_pkg::func_vifs[NUMBER] = func;
 
+      // COLLAR RESPONSE MONITOR
+      // A failing word on resp_o must come 2 + LATENCY cycles after a compared read of this
+      // collar, with the cluster out of reset from the read on, so the history clears in reset.
+      logic       compared_read;
+      logic [4:0] read_history;  // compared read k + 1 cycles ago at [k]
+      resp_t      response;
+
+      assign response = resp_t'(resp[m]);
+
+      always_comb begin
+        compared_read = 1'b0;
+        for (int k = 0; k < LANES; k++)
+          if (cluster_cmd[c].lane_valid[k] && cluster_cmd[c].lane_mem[k] == MEM_IDX_W'(m))
+            compared_read = cluster_cmd[c].op_valid && !cluster_cmd[c].op_write && cluster_cmd[c].op_compare;
+      end
+
+      always @(posedge clk) begin
+        if (!cluster_rst_n[c]) read_history <= '0;
+        else read_history <= {read_history[3:0], compared_read};
+        if (cluster_rst_n[c] && response.fail && tb_sram_pkg::srams.exists(NUMBER))
+          tb_sram_pkg::srams[NUMBER].note_fail(read_history[1+int'(ENTRY.latency)]);
+      end
+
       // MEMORY PORT IDLE IN RESET
       idle_in_reset : assert property (@(posedge clk) !cluster_rst_n[c] && $past(!cluster_rst_n[c]) |-> mem_ce === 1'b0);
     end
