@@ -22,18 +22,24 @@ when the row was drawn, and only a unique match counts. A unit's rows run in CI 
 which its own tests first pass.
 
 The units drawn are tj_bira, tj_march, tj_collar, tj_rchain, tj_regs and tj_sched (M01 to M18),
-and tj_fuse, tj_boot, tj_tap, tj_diag and the link ports of hub and cluster (M19 to M33). M10,
-M11 and M12 left the table when the chain controller was rewritten for the link, because the
-length computation and the APB open flag they named moved out of the cluster. That leaves 30
-rows.
+and tj_fuse, tj_boot, tj_tap, tj_diag and the link ports of hub and cluster (M19 to M33). When
+the chain controller was rewritten for the link, the chain length sum and the APB open flag moved
+from tj_rchain to the hub's tj_hub_chain, and the lines of M10, M11 and M12 were gone. Their logic
+is still in the design, so we put the same three faults on the lines of tj_hub_chain that now do
+that job, as new rows:
+
+- M34 carries the fault of M10 (first-segment flag of the length sum),
+- M35 carries the fault of M11 (wrap of the memory index of the length sum),
+- M36 carries the fault of M12 (open flag cleared when an OPEN starts).
+
+M10, M11 and M12 stay out of the table, which has 33 rows. ``make mutants`` runs every row and
+prints the count of each outcome.
 
 A row that survives its test needs a new test, or a proof of equivalence with eqy or mcy. At most
 two rows may be waived, each with its reason, and ``dv/mutants/waived.list`` holds them:
 
 - M03 changes the reset value of the analyzer's verify flag. Every load writes the flag, and the
   lane accepts no word before its first load, so the change cannot be seen.
-- M09 changes the reset value of the collar's compare flag. The flag only qualifies a read, and no
-  read is in flight in the first cycle after reset.
 
 The first run had M01 and M02 survive ``random_1``, the analyzer test they were drawn with. They
 fail the analyzer's ``committed`` and ``verify`` runs, so their rows name those tests. In the same
@@ -41,4 +47,19 @@ way M27 survived ``unit_tap/regacc`` and fails ``unit_tap/clk_reset`` (it keeps 
 outstanding after a clk reset dropped it), M32 survived ``link_resets`` and fails
 ``link_double_hub_reset`` (the hub ends its drain early and takes a stale UP_READY), and M33
 survived ``link_resets``, which has no multi-beat upstream message, and fails ``diag_order``.
-Rows that still survive are in the known-issues list with their reason.
+
+Two more rows now name a test other than the one they were drawn with:
+
+- M09 sets the collar's compare flag in reset. It survived ``one_cluster``, because the cluster
+  drops the spurious failing word while no group runs. The collar does put that word on resp_o
+  once a reset ends, compared against whatever its memory port holds, and ``link_reset_compare``
+  checks every resp_o against the compared reads of its collar across three cluster resets.
+  M09 was waived until then.
+- M36 sets the hub's open flag when an OPEN starts. It survived ``dr2_committed``, because the
+  flag is set again when the marker is in, and a lost link clears it. It shows only when a
+  cluster with a ready link refuses the OPEN, which happens when a group the hub never launched
+  runs there. ``meet_open_group`` injects such a launch and fails on the open flag that the
+  refused OPEN leaves set.
+
+M34 and M35 fail ``dr2_committed``, the test that M10 and M11 named. A row that survives its
+test and is not waived is in the known-issues list with its reason.
