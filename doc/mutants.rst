@@ -47,6 +47,11 @@ way M27 survived ``unit_tap/regacc`` and fails ``unit_tap/clk_reset`` (it keeps 
 outstanding after a clk reset dropped it), M32 survived ``link_resets`` and fails
 ``link_double_hub_reset`` (the hub ends its drain early and takes a stale UP_READY), and M33
 survived ``link_resets``, which has no multi-beat upstream message, and fails ``diag_order``.
+M08, M15 and M17 were moved to ``chain_capture``, ``chain_errors`` and ``launch_order`` in the
+landing that added those tests. No row's fault (its old and new text) has been rewritten, and no
+row was redrawn. The rule on reset branches above was corrected after the first draw to say what
+``draw.py`` does: it skips lines that test ``rst_n``, so M03 and M09 were drawn from reset
+branches.
 
 Two more rows now name a test other than the one they were drawn with:
 
