@@ -474,17 +474,20 @@ module tj_hub_link
   // A cluster held in reset sends UP_HELLO only when its reset ends, so a
   // result read, chain command or chain bit it owes is given up after
   // LINK_TIMEOUT cycles without an answer, and the link is lost as at an
-  // UP_HELLO. Any answer restarts the count.
+  // UP_HELLO. Any answer restarts the count. A running group is timed only
+  // once DN_ABORT has gone out, because a live group can run far longer.
   localparam int WAIT_W = $clog2(LINK_TIMEOUT);
   localparam int OWED_W = $clog2(2 * LINK_STAGES_MAX + 8) + 1;  // a round trip of shifts, with room
 
   logic [OWED_W-1:0] bits_owed_q;  // chain bits still to come back
   logic [WAIT_W-1:0] wait_q;
+  logic              abort_owed;  // UP_DONE of an aborted group
   logic              owed;
   logic              answered;
 
-  assign owed = result_q != RQ_IDLE || chain_q != RQ_IDLE || bits_owed_q != '0;
-  assign answered = got_result || got_chain || chain.out_valid;
+  assign abort_owed = group_q == RQ_OUT && abort_sent_q;
+  assign owed = result_q != RQ_IDLE || chain_q != RQ_IDLE || bits_owed_q != '0 || abort_owed;
+  assign answered = got_result || got_chain || got_done || chain.out_valid;
   assign timeout = ready && owed && !answered && wait_q == WAIT_W'(LINK_TIMEOUT - 1);
 
   always_ff @(posedge clk) begin

@@ -294,6 +294,7 @@ package tj_pkg;
   localparam int LINK_RETRY = 64;  // SYNC repeated with a new epoch when no READY came back
   localparam int LINK_HELLO = 16;  // period of HELLO from a cluster waiting for SYNC
   localparam int LINK_ANSWER = 20;  // most cycles from a DN_SYNC at a cluster's port to its UP_READY
+  localparam int LINK_ABORT_MAX = 128;  // most cycles from a DN_ABORT at a cluster's port to the group's UP_DONE
   localparam int LINK_WAIT_MAX = 4400;  // longest wait of a live cluster's answer, an OPEN_ALL of 2,112 bits
   localparam int LINK_TIMEOUT = 8192;  // an answer owed this long takes the link down
 
