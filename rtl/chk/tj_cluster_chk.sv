@@ -32,6 +32,7 @@ module tj_cluster_chk
     input logic                                       rx_msg_valid,
     input logic        [LINK_OP_W-1:0]                rx_msg_op,
     input logic                                       link_take,
+    input logic                                       done_owed,       // group running or its UP_DONE waiting
     input logic                                       chain_shift,
     input logic                                       chain_en_o
 );
@@ -41,6 +42,8 @@ module tj_cluster_chk
   localparam int BIRA_RESULT_LAT = 3;  // finish to result_valid in tj_bira
   localparam int AGE_W = $clog2(LINK_ANSWER + 1);
   localparam logic [AGE_W-1:0] ANSWER_DUE = AGE_W'(LINK_ANSWER - 1);  // age k - 1 in the k-th cycle
+  localparam int ABORT_AGE_W = $clog2(LINK_ABORT_MAX + 1);
+  localparam logic [ABORT_AGE_W-1:0] ABORT_DUE = ABORT_AGE_W'(LINK_ABORT_MAX - 1);
 
   logic past_valid_q;
 
@@ -220,6 +223,38 @@ module tj_cluster_chk
 
   a_sync_answered :
   assert property (@(posedge clk) disable iff (!rst_n) answer_owed_q && answer_age_q == ANSWER_DUE |-> up_ready_beat);
+
+  // ABORT ANSWER
+  // The count starts at the DN_ABORT beat on the pins and is dropped when the
+  // link decodes it with no UP_DONE owed, or by a DN_SYNC, which drops the
+  // UP_DONE too. A second DN_ABORT keeps the first count.
+  logic dn_abort_beat;
+  logic up_done_beat;
+  logic abort_owed_q;
+  logic [ABORT_AGE_W-1:0] abort_age_q;
+
+  assign dn_abort_beat = dn_valid_i[0] && dn_beat.first && dn_beat.data[LINK_DATA_W-1-:LINK_OP_W] == DN_ABORT;
+  assign up_done_beat  = up_valid_o[0] && up_beat.first && up_beat.data[LINK_DATA_W-1-:LINK_OP_W] == UP_DONE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_owed_q <= 1'b0;
+      abort_age_q  <= '0;
+    end else if (up_done_beat || dn_sync_beat) begin
+      abort_owed_q <= 1'b0;
+    end else if (rx_msg_valid && rx_msg_op == LINK_OP_W'(DN_ABORT) && !(link_take && done_owed)) begin
+      abort_owed_q <= 1'b0;
+    end else if (dn_abort_beat && !abort_owed_q) begin
+      abort_owed_q <= 1'b1;
+      abort_age_q  <= '0;
+    end else if (abort_owed_q) begin
+      abort_age_q <= abort_age_q + 1'b1;
+    end
+  end
+
+  a_abort_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_owed_q && abort_age_q == ABORT_DUE |-> up_done_beat);
+
   a_nothing_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n) link_take && rx_msg_op != LINK_OP_W'(DN_SYNC) |-> ready_left);
   a_no_shift_before_ready :
@@ -255,6 +290,7 @@ bind tj_cluster tj_cluster_chk #(
     .rx_msg_valid  (msg_valid),
     .rx_msg_op     (msg_op),
     .link_take     (u_link.take),
+    .done_owed     (u_link.group_busy || u_link.refused_pending_q),
     .chain_shift   (u_rchain.shift_i),
     .chain_en_o    (chain_en_o)
 );

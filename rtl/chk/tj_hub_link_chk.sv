@@ -30,6 +30,8 @@ module tj_hub_link_chk
     // answer time-out
     input logic                          chain_bit,      // a chain bit came back
     input logic                          bits_owed,
+    input logic                          abort_owed,     // UP_DONE owed for a group sent DN_ABORT
+    input logic                          done_answer,    // UP_DONE taken on a ready link
     input logic                          timeout
 );
 
@@ -109,11 +111,23 @@ module tj_hub_link_chk
     );
   end
 
+  // The UP_DONE of an aborted group is aged from the cycle DN_ABORT is on the
+  // pins. It crosses both pipes, the cluster's abort bound and the two input
+  // stages of the port.
+  localparam int ABORT_WAIT_MAX = LINK_ABORT_MAX + 2 * LINK_STAGES_MAX + 2;
+
+  if (ABORT_WAIT_MAX > LINK_WAIT_MAX) begin : g_bad_abort_bound
+    $error(
+        "tj_hub_link_chk: abort answer bound %0d above LINK_WAIT_MAX %0d", ABORT_WAIT_MAX, LINK_WAIT_MAX
+    );
+  end
+
   localparam int AGE_W = $clog2(LINK_TIMEOUT) + 1;
 
   logic [AGE_W-1:0] result_age_q;
   logic [AGE_W-1:0] chain_age_q;
   logic [AGE_W-1:0] bits_age_q;  // since the last chain bit, or since bits became owed
+  logic [AGE_W-1:0] done_age_q;
   logic             result_answer;
   logic             chain_answer;
   logic             oldest_expired;
@@ -121,17 +135,20 @@ module tj_hub_link_chk
   assign result_answer = ready && msg_valid && msg_op == UP_RESULT && !result_idle;
   assign chain_answer = ready && msg_valid && msg_op == UP_CHAIN && !chain_idle;
   assign oldest_expired = !result_idle && int'(result_age_q) >= LINK_TIMEOUT - 1 ||
-      !chain_idle && int'(chain_age_q) >= LINK_TIMEOUT - 1 || bits_owed && int'(bits_age_q) >= LINK_TIMEOUT - 1;
+      !chain_idle && int'(chain_age_q) >= LINK_TIMEOUT - 1 || bits_owed && int'(bits_age_q) >= LINK_TIMEOUT - 1 ||
+      abort_owed && int'(done_age_q) >= LINK_TIMEOUT - 1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_age_q <= '0;
       chain_age_q  <= '0;
       bits_age_q   <= '0;
+      done_age_q   <= '0;
     end else begin
       result_age_q <= result_idle ? '0 : result_age_q + AGE_W'(!(&result_age_q));
       chain_age_q  <= chain_idle ? '0 : chain_age_q + AGE_W'(!(&chain_age_q));
       bits_age_q   <= !bits_owed || chain_bit ? '0 : bits_age_q + AGE_W'(!(&bits_age_q));
+      done_age_q   <= !abort_owed ? '0 : done_age_q + AGE_W'(!(&done_age_q));
     end
   end
 
@@ -141,6 +158,8 @@ module tj_hub_link_chk
   assert property (@(posedge clk) disable iff (!rst_n) chain_answer |-> int'(chain_age_q) <= LINK_WAIT_MAX);
   a_bits_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) chain_bit && bits_owed |-> int'(bits_age_q) <= LINK_WAIT_MAX);
+  a_abort_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) done_answer && abort_owed |-> int'(done_age_q) <= ABORT_WAIT_MAX);
   a_timeout_late :
   assert property (@(posedge clk) disable iff (!rst_n) timeout |-> ready && oldest_expired);
   a_timeout_takes_link :
@@ -180,5 +199,7 @@ bind tj_hub_link tj_hub_link_chk u_hub_link_chk (
     .msg_epoch    (ready_msg.epoch),
     .chain_bit    (chain.out_valid),
     .bits_owed    (bits_owed_q != '0),
+    .abort_owed   (abort_owed),
+    .done_answer  (got_done),
     .timeout      (timeout)
 );
