@@ -89,9 +89,14 @@ package tb_link_pkg;
 
   int link_timeouts[MAX_CLUSTERS];
   int syncs_sent[MAX_CLUSTERS];
+  // cycles of DN_ABORT and DN_SYNC on the hub's pins
+  longint unsigned aborts_at[MAX_CLUSTERS][$];
+  longint unsigned syncs_at[MAX_CLUSTERS][$];
 
-  function automatic void hub_sent(int cluster, link_beat_t beat);
+  function automatic void hub_sent(int cluster, longint unsigned cycle, link_beat_t beat);
+    if (opcode_of(beat) == int'(DN_ABORT)) aborts_at[cluster].push_back(cycle);
     if (opcode_of(beat) != int'(DN_SYNC)) return;
+    syncs_at[cluster].push_back(cycle);
     syncs_sent[cluster]++;
     if (ready[cluster]) begin
       ready[cluster] = 0;

@@ -457,3 +457,79 @@ class test_diag_live extends tb_diag_test;
     close_tap();
   endtask
 endclass
+
+// ABORT WITH A FULL DIAGNOSIS BUFFER
+// A failing column read every cycle fills the cluster's diagnosis buffer, so the march holds.
+// ABORT then leaves the longest abort answer: the group's UP_DONE waits for every buffered word.
+// It must leave the cluster within LINK_ABORT_MAX cycles of DN_ABORT reaching it, with the lane
+// ABORTED, at the stage counts given.
+class test_abort_diag extends tb_diag_test;
+  virtual task body();
+    int num = -1;
+    int cluster;
+    int rounds = 6;
+    int worst = 0;
+    int most_words = 0;
+    bit done;
+    process::self().srandom(env.seed);
+    void'($value$plusargs("rounds=%d", rounds));
+    env.set_budget(1000);
+    env.load_program(column_program('{1, 1, 1}));
+    clear_log();
+    for (int n = 0; n < N_CLUSTERS * MAX_MEMS && num < 0; n++)
+      if (n % MAX_MEMS < N_MEMS && env.entry_of(n).addr_bits == 8) num = n;
+    cluster = num / MAX_MEMS;
+    env.enable_only('{num});
+    stuck_bit(num, $urandom_range(int'(env.entry_of(num).width) - 1));
+
+    for (int round = 0; round < rounds; round++) begin
+      longint unsigned written;
+      longint unsigned abort_at = 0;
+      longint unsigned done_at = 0;
+      int words = 0;
+      int threshold = $urandom_range(300, 900);
+      tb_link_pkg::tb_message_t down[$];
+      tb_link_pkg::tb_message_t up[$];
+      mem_result_t seen;
+
+      tb_link_pkg::clear_logs();
+      foreach (srams[n]) srams[n].ops.delete();
+      // array only, so the abort comes in one of the three read elements
+      env.apb.write(REG_CTRL, CTRL_START | CTRL_ARRAY | CTRL_REPAIR | CTRL_DIAG);
+      while (srams[num].ops.size() < threshold) @(env.sys.cb);
+      written = cycle;
+      env.abort();
+      env.wait_done(20_000, done);
+      if (!done) return;
+
+      // both logs taken to the cluster's port
+      tb_link_pkg::messages(tb_link_pkg::down_log[cluster], down);
+      tb_link_pkg::messages(tb_link_pkg::up_log[cluster], up);
+      foreach (down[k]) if (abort_at == 0 && down[k].cycle > written && down[k].op == int'(DN_ABORT))
+        abort_at = down[k].cycle;
+      foreach (up[k]) begin
+        longint unsigned left = up[k].cycle - longint'(env.stages_up(cluster));
+        if (abort_at == 0 || left < abort_at || done_at != 0) continue;
+        if (up[k].op == int'(UP_DIAG)) words++;
+        if (up[k].op == int'(UP_DONE)) done_at = left;
+      end
+      env.check(abort_at != 0 && done_at != 0, $sformatf("round %0d: DN_ABORT in cycle %0d, UP_DONE in cycle %0d",
+                                                          round, abort_at, done_at));
+      if (abort_at == 0 || done_at == 0) return;
+      $display("[%0d] round %0d: UP_DONE %0d cycles after DN_ABORT at the cluster, after %0d UP_DIAG", cycle, round,
+               done_at - abort_at, words);
+      env.check(done_at - abort_at <= LINK_ABORT_MAX, $sformatf(
+                "round %0d: UP_DONE %0d cycles after DN_ABORT at the cluster, LINK_ABORT_MAX is %0d", round,
+                done_at - abort_at, LINK_ABORT_MAX));
+      worst = int'(done_at - abort_at) > worst ? int'(done_at - abort_at) : worst;
+      most_words = words > most_words ? words : most_words;
+      env.read_result(num, seen);
+      env.check(seen.verdict == VERDICT_ABORTED, $sformatf("round %0d: verdict %s after ABORT", round,
+                                                           seen.verdict.name()));
+      clear_log();
+    end
+    $display("[%0d] longest abort answer %0d cycles, most UP_DIAG before it %0d", cycle, worst, most_words);
+    env.check(most_words >= 12, $sformatf("at most %0d words were buffered at an abort, so the buffer was not full",
+                                          most_words));
+  endtask
+endclass

@@ -297,6 +297,10 @@ package tb_tests_pkg;
           test_diag_live t = new();
           test = t;
         end
+        "abort_diag": begin
+          test_abort_diag t = new();
+          test = t;
+        end
         "abort_prepare": begin
           test_abort_prepare t = new();
           test = t;
