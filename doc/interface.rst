@@ -410,6 +410,21 @@ at the cluster's port, so link stages do not enter these figures.
    * - First beat of DN_SYNC
      - UP_READY with its epoch on up_valid_o[0] by cycle a+20 (LINK_ANSWER),
        unless the cluster is reset first. A later DN_SYNC restarts the count.
+   * - First beat of DN_ABORT while a group runs
+     - The group's UP_DONE on up_valid_o[0] by cycle a+128 (LINK_ABORT_MAX),
+       unless a DN_SYNC arrives or the cluster is reset first
+
+The abort bound is set by the diagnosis buffer rather than by the group. The
+group stops within about 20 cycles, as for a DN_SYNC, and pause elements end
+at once. Its UP_DONE then waits for every failing word still buffered for the
+log or still in flight, and for any single-beat answer that goes first. The
+buffer holds 16 words and the march holds before it overflows, so at most 17
+UP_DIAG messages of five beats leave from the DN_ABORT on, the first within
+three cycles of it. By our reasoning the longest case is therefore 88 cycles
+plus one cycle for each UP_FAULT, UP_CHAIN or UP_RESULT that leaves in
+between.
+No chain command runs beside a group, and the hub has at most one result
+read out at a time, so this stays far inside LINK_ABORT_MAX.
 
 The answer to an OPEN leaves after the shadow clear has taken effect in
 every collar, and for OPEN_ALL or OPEN_NEW after the length check and the
@@ -648,10 +663,10 @@ The answer time-out of step 5 works as follows.
 
 - The port counts the cycles in which its link is ready and the cluster
   owes it something: a result read or chain command that the port has
-  taken and that is not answered yet, or the upstream bit of a chain shift
-  it has sent.
-- Every UP_RESULT, UP_CHAIN or upstream chain bit restarts the count at
-  zero, and so does a cycle in which nothing is owed.
+  taken and that is not answered yet, the upstream bit of a chain shift
+  it has sent, or the UP_DONE of a group to which it has sent DN_ABORT.
+- Every UP_RESULT, UP_CHAIN, UP_DONE or upstream chain bit restarts the
+  count at zero, and so does a cycle in which nothing is owed.
 - When the count reaches LINK_TIMEOUT, the port acts as at an UP_HELLO in
   that cycle. A request taken in cycle t, with no answer of any kind
   after it, is refused in cycle t + LINK_TIMEOUT, and the next DN_SYNC is
@@ -675,22 +690,36 @@ A live cluster never meets the time-out, for these reasons.
 - A chain bit comes back Sd + Su + 5 cycles after its shift. The hub sends
   no shift while a chain command waits for its answer, so the cluster
   carries out every shift it gets on a ready link.
+- It sends the UP_DONE of an aborted group within LINK_ABORT_MAX (128)
+  cycles of DN_ABORT reaching it (`Cluster timing`_). That UP_DONE is
+  therefore on link_up_valid within LINK_ABORT_MAX + Sd + Su cycles of
+  DN_ABORT on link_dn_valid, 136 at four stages each way.
 - Every answer restarts the count, so the count is never larger than the
   age of the oldest answer owed. It reaches LINK_TIMEOUT only when that
   answer is more than 3,700 cycles past LINK_WAIT_MAX.
 
 The checker of the hub port asserts that every answer comes within
-LINK_WAIT_MAX of its request, and that the time-out fires only once an
-answer has been owed for LINK_TIMEOUT - 1 cycles.
+LINK_WAIT_MAX of its request, that the UP_DONE of an aborted group is
+taken within LINK_ABORT_MAX + 10 cycles of its DN_ABORT, and that the
+time-out fires only once an answer has been owed for LINK_TIMEOUT - 1
+cycles.
 
-A launch is not timed. A group can legitimately run for a very long time
-(one pause element can last 2^24 - 1 cycles), and a launch that waits holds up
-only its run, never a register access. A group launched to a cluster held
-in reset therefore keeps its power reserved until the reset ends, or until
-a RESULT read or chain write to that cluster meets the time-out, which
-completes the group with every lane ABORTED. DN_ABORT has no answer and
-does not end such a group. LINK_STATUS shows the cluster whose group is
-still running, and a RESULT read of it ends the wait.
+A launch is not timed, because a group can legitimately run for a very long
+time (one pause element can last 2^24 - 1 cycles). An aborted group is timed
+as follows.
+
+- From the cycle DN_ABORT is on link_dn_valid, the UP_DONE of the group it
+  aborts is owed like any other answer. If DN_ABORT is on link_dn_valid in
+  cycle s and no answer of any kind arrives after it, the port acts as at
+  an UP_HELLO in cycle s + LINK_TIMEOUT - 1, or earlier if another answer
+  was already owed. The group completes with every lane ABORTED, its power
+  is released, and the next DN_SYNC is on link_dn_valid in cycle
+  s + LINK_TIMEOUT + 1.
+- DN_ABORT always follows the group's DN_LAUNCH, also when ABORT is written
+  before the launch has left the port, so the rule covers a group that
+  never reached the cluster.
+- A reset that ends before then ends the group at once through its
+  UP_HELLO (step 4).
 
 While a cluster's link is not ready, the hub refuses every request for it
 without waiting: a CHAIN_CTRL or CHAIN_DATA write and a RESULT read get
@@ -862,7 +891,8 @@ another. The receiver acts on the joined message until its own reset comes,
 or the message belongs to an earlier session and is cleaned up by the next
 DN_SYNC.
 
-The model leaves out the answer time-out (tested by link_timeout), whose
+The model leaves out the answer time-out (tested by link_timeout and
+abort_held), whose
 action is that of an UP_HELLO on a ready link and which no cluster out of
 reset meets. It also leaves out the program copy (DN_ELEM, DN_BG,
 DN_SECTIONS, tested by link_program), DN_CLEAR, DN_MARK and DN_RELEASE,
@@ -2470,6 +2500,10 @@ With Sd stages on the cluster's downstream link, test operations continue on
 that cluster's cmd_o through cycle t+Sd+8 at most and none appears from
 cycle t+Sd+9 on (see `Cluster timing`_).
 
+A cluster held in reset never answers its DN_ABORT. Its link is then taken
+down at the answer time-out (see `Link start and resets`_), which completes
+the group with every lane ABORTED, so an aborted run always ends.
+
 A group that has already begun its end step (step 7 of `Group flow`_), or
 whose UP_DONE has left the cluster, finishes normally and keeps its
 verdicts. Because that point is not seen at the ports, a lane that finishes
@@ -2560,6 +2594,13 @@ wait no longer than that. A reset that ends sooner ends the access at its
 UP_HELLO. While the link is down every request for the cluster is refused
 at once, and the port sends DN_SYNC every LINK_RETRY cycles until the
 cluster answers after its reset.
+
+A group launched to a cluster held in reset waits, with its power
+reserved, until the reset ends or a RESULT read or chain write to that
+cluster meets the time-out. ABORT also ends it, because the group's UP_DONE
+is owed from its DN_ABORT (see the answer time-out in `Link start and
+resets`_). The group then completes with every lane ABORTED and the aborted
+run ends.
 
 Software must load the cluster's repairs again and write CTRL.RELEASE. A
 cluster reset that ends before the hub's own link start has finished is not
@@ -2677,6 +2718,12 @@ Requests that meet
        refused when UP_HELLO arrives, or at the answer time-out if the
        cluster is still in reset then (see `Cluster reset alone`_). PSLVERR
        and ERR_LINK in every case.
+   * - ABORT and a cluster reset during a run
+     - The run ends. The reset cluster's group completes with every lane
+       ABORTED when UP_HELLO arrives, or at the answer time-out counted from
+       DN_ABORT if the cluster is still in reset then. This holds also when
+       the ABORT write comes before the group's DN_LAUNCH has reached the
+       cluster (see `Cluster reset alone`_). ERR_LINK is recorded.
    * - DIAG_DATA read while the log fills
      - An entry stored while the read waits reads as zero (see `Diagnosis
        log`_)

@@ -378,6 +378,15 @@ Weaknesses found by reasoning
   answered within 17 cycles over seeds 1 to 8. The hub's drop window leaves
   three cycles to spare at four stages each way, so a longer abort path in
   the cluster breaks the rule, which tj_cluster_chk then flags.
+- **Cluster answer time to DN_ABORT.** LINK_ABORT_MAX (128 cycles) rests on
+  our reasoning over the diagnosis buffer. At most 17 UP_DIAG messages of
+  five beats go ahead of the aborted group's UP_DONE, which gives 88 cycles,
+  and each UP_FAULT, UP_CHAIN or UP_RESULT that leaves meanwhile adds one.
+  abort_diag fills the buffer and aborts. Its CI entries (make test) and
+  runs of seeds 251 to 254 with 40 aborts each, at zero and four stages,
+  measured 80 to 83 cycles with 16 words ahead. No test sends RESULT reads
+  or stray beats during such an abort. tj_cluster_chk and tj_hub_link_chk
+  assert the bound in every simulation.
 - **Out-of-order records.** The loader drops a record that arrives after
   its slot has been shifted, as its specification says. The model's merge
   keeps it. Only a hand-made fuse image can hold such a record, because the
@@ -397,11 +406,6 @@ Weaknesses found by reasoning
 - **Cluster reset alone.** A cluster reset clears that cluster's repairs,
   and the hub only flags ERR_LINK. Software must reload the cluster's chain
   and release it.
-- **Group on a cluster held in reset.** A launch is not timed, so a run
-  whose group went to a cluster that is then held in reset waits, with that
-  group's power reserved, until the reset ends. ABORT does not end it.
-  Register access is not held up, and a RESULT read of that cluster ends the
-  wait through the answer time-out, which link_timeout checks.
 - **Real-power check after a hub reset alone.** After a hub reset alone,
   groups of the earlier run keep running until the new DN_SYNC aborts
   them, without a reservation in the new hub. The testbench's power check

@@ -166,6 +166,13 @@ real-power check at the collars runs in every test.
        the specification gives, other registers are served at once, the other cluster's run matches
        the model, the lost group releases its power, DN_SYNC is repeated through the reset, and the
        link, RESULT reads and chain loads work once the reset ends.
+   * - abort_held
+     - small, small_full
+     - ABORT of a run whose group went to a cluster held in reset, with the reset from after the
+       launch and from before it. The next DN_SYNC must leave exactly LINK_TIMEOUT + 1 cycles
+       after DN_ABORT, and the run must end with the lane ABORTED, its power released, the fault
+       bit and ERR_LINK. A third case ends the reset before the time-out, where the UP_HELLO must
+       end the run with no time-out taken.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
@@ -230,6 +237,11 @@ real-power check at the collars runs in every test.
      - The log against the injected fails in order, a fail on every cycle, exact overflow, an
        unrepairable memory's full log, the clear, and the newest entry read over APB while words
        are stored, with a clear in mid-run.
+   * - abort_diag
+     - small_full
+     - ABORT while a failing read on every cycle keeps the cluster's diagnosis buffer full. The
+       group's UP_DONE must leave within LINK_ABORT_MAX of DN_ABORT at the cluster's port, with
+       the lane ABORTED and at least 12 words still ahead of it, at zero and four stages.
 
 At full size (fullsize_full), boot_accept at two link stages runs in CI from
 ``fullsize_full.list``. Its other stage counts and boot_reset are in ``fullsize_full.boot.list``,
@@ -262,6 +274,11 @@ specification now states these rules, and we looked for a top-level test of each
        the cluster's worst case, an abort with four lanes at read latency 3, because the small
        configuration, where the link tests run, has no four memories of one type at that latency
        in a cluster.
+   * - A cluster sends the UP_DONE of an aborted group within LINK_ABORT_MAX (128) cycles of
+       DN_ABORT
+     - abort_diag
+     - A full diagnosis buffer, the longest case we found, at zero and four stages. No test adds
+       single-beat answers or stray beats to it.
    * - The hub sends a cluster nothing but DN_SYNC until four cycles after the UP_READY of its
        latest DN_SYNC, after its own reset and after an UP_HELLO on a ready link
      - link_late_ready, link_resets
