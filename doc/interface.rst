@@ -422,9 +422,8 @@ buffer holds 16 words and the march holds before it overflows, so at most 17
 UP_DIAG messages of five beats leave from the DN_ABORT on, the first within
 three cycles of it. By our reasoning the longest case is therefore 88 cycles
 plus one cycle for each UP_FAULT, UP_CHAIN or UP_RESULT that leaves in
-between.
-No chain command runs beside a group, and the hub has at most one result
-read out at a time, so this stays far inside LINK_ABORT_MAX.
+between. No chain command runs beside a group, and the hub has at most one
+result read out at a time, so this stays far inside LINK_ABORT_MAX.
 
 The answer to an OPEN leaves after the shadow clear has taken effect in
 every collar, and for OPEN_ALL or OPEN_NEW after the length check and the
@@ -547,7 +546,8 @@ outstanding per cluster, and never sends a second of a kind before the first
 is answered. UP_DONE answers DN_LAUNCH, UP_CHAIN answers DN_CHAIN and
 UP_RESULT answers DN_RESULT. Answers of different kinds can come back in any
 order. Program messages, DN_CLEAR, DN_MARK, DN_ABORT and DN_RELEASE have no
-answer.
+answer of their own, but once DN_ABORT is sent the hub times the aborted
+group's UP_DONE (see `Link start and resets`_).
 
 Power is reserved in the hub from the cycle DN_LAUNCH leaves the hub until
 the cycle its UP_DONE arrives, so power at the memories stays inside the
