@@ -892,7 +892,7 @@ or the message belongs to an earlier session and is cleaned up by the next
 DN_SYNC.
 
 The model leaves out the answer time-out (tested by link_timeout and
-abort_held), whose
+abort_held_bound), whose
 action is that of an UP_HELLO on a ready link and which no cluster out of
 reset meets. It also leaves out the program copy (DN_ELEM, DN_BG,
 DN_SECTIONS, tested by link_program), DN_CLEAR, DN_MARK and DN_RELEASE,

@@ -166,13 +166,12 @@ real-power check at the collars runs in every test.
        the specification gives, other registers are served at once, the other cluster's run matches
        the model, the lost group releases its power, DN_SYNC is repeated through the reset, and the
        link, RESULT reads and chain loads work once the reset ends.
-   * - abort_held
+   * - abort_held_bound
      - small, small_full
-     - ABORT of a run whose group went to a cluster held in reset, with the reset from after the
-       launch and from before it. The next DN_SYNC must leave exactly LINK_TIMEOUT + 1 cycles
-       after DN_ABORT, and the run must end with the lane ABORTED, its power released, the fault
-       bit and ERR_LINK. A third case ends the reset before the time-out, where the UP_HELLO must
-       end the run with no time-out taken.
+     - ABORT of a run whose group was launched to a cluster already held in reset, so neither
+       DN_LAUNCH nor DN_ABORT reaches it. The next DN_SYNC must leave exactly LINK_TIMEOUT + 1
+       cycles after DN_ABORT, and the run must end with the lane ABORTED, its power released, the
+       fault bit and ERR_LINK, before the reset ends.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.

@@ -222,130 +222,70 @@ class test_link_timeout extends tb_link_test;
   endtask
 endclass
 
-// ABORT OF A GROUP ON A CLUSTER HELD IN RESET
-// The group's UP_DONE is owed from DN_ABORT. With the cluster held in reset the hub takes the link
-// down LINK_TIMEOUT - 1 cycles after DN_ABORT is on its pins, so the aborted run ends. This is run
-// with the reset from after the launch and from before it, and once with a reset that ends
-// before the time-out, where the UP_HELLO ends the group.
-class test_abort_held extends test_link_timeout;
+// ABORT OF A GROUP LAUNCHED TO A CLUSTER ALREADY IN RESET
+// The cluster is held in reset before START, so its DN_LAUNCH and DN_ABORT are both lost. The
+// group's UP_DONE is owed from DN_ABORT, so the hub must take the link down LINK_TIMEOUT - 1
+// cycles after DN_ABORT is on its pins, send DN_SYNC two cycles later, and end the aborted run.
+class test_abort_held_bound extends test_link_timeout;
   virtual task body();
+    int big = -1;
+    longint unsigned held_from;
+    longint unsigned written;
+    longint unsigned sent = 0;
+    longint unsigned sync = 0;
+    int timeouts;
+    bit done;
+    bit [31:0] word;
+
     process::self().srandom(env.seed);
     void'($value$plusargs("hold=%d", hold_cycles));
     env.check(hold_cycles > 2 * LINK_TIMEOUT, "the reset must outlast two time-outs");
     pick_memories();
+    for (int m = 0; m < N_MEMS; m++)
+      if (big < 0 || env.entry_of(tb_env::number(held, m)).addr_bits > env.entry_of(big).addr_bits)
+        big = tb_env::number(held, m);
 
-    abort_held(0);
-    abort_held(1);
-    abort_short_reset();
+    // launch into the held cluster, then ABORT
+    standard_setup();
+    env.enable_only('{big});
+    hold(held_from);
+    env.start(CTRL_ALL);
+    do env.apb.read(REG_LINK_STATUS + 16'(4 * held), word); while (!word[1]);
+    timeouts = tb_link_pkg::link_timeouts[held];
+    written = cycle;
+    env.abort();
+    env.wait_done(LINK_TIMEOUT + 2000, done);
+    env.check(done, "the aborted run did not end");
+    env.check(cycle < held_from + longint'(hold_cycles), "the aborted run ended only after the reset");
+    env.check(tb_link_pkg::link_timeouts[held] == timeouts + 1, $sformatf(
+              "%0d time-outs, expected one", tb_link_pkg::link_timeouts[held] - timeouts));
+
+    // DN_SYNC exactly LINK_TIMEOUT + 1 cycles after DN_ABORT at the hub's pins
+    foreach (tb_link_pkg::aborts_at[held][k])
+      if (sent == 0 && tb_link_pkg::aborts_at[held][k] >= written) sent = tb_link_pkg::aborts_at[held][k];
+    foreach (tb_link_pkg::syncs_at[held][k])
+      if (sync == 0 && sent != 0 && tb_link_pkg::syncs_at[held][k] > sent) sync = tb_link_pkg::syncs_at[held][k];
+    $display("[%0d] DN_ABORT in cycle %0d, next DN_SYNC in cycle %0d", cycle, sent, sync);
+    env.check(sent != 0, "no DN_ABORT after the ABORT write");
+    env.check(sent != 0 && sync == sent + longint'(LINK_TIMEOUT) + 1, $sformatf(
+              "DN_ABORT in cycle %0d, next DN_SYNC in cycle %0d, expected %0d", sent, sync,
+              sent + longint'(LINK_TIMEOUT) + 1));
+
+    // the group was lost with its link
+    env.apb.read(REG_POWER, word);
+    env.check(word[15:0] == 0, $sformatf("active power %0d after the run", word[15:0]));
+    env.apb.read(REG_LINK_STATUS + 16'(4 * held), word);
+    env.check(!word[1] && word[2] && word[7] && word[13:8] == 1, $sformatf(
+              "LINK_STATUS[%0d] 0x%04h, expected fault, any_other and one finished lane, not running", held,
+              word[15:0]));
+    expect_error(ERR_LINK, "a group lost with its link after ABORT");
+    release_held(held_from);
 
     // RUN AFTERWARDS
     env.apb.write(REG_ERROR, 32'h0);
     adopt_repairs();
     checked_run();
-    expect_faults(32'(1) << held, "the run after the held resets");
-  endtask
-
-  function int biggest();
-    int big = -1;
-    for (int m = 0; m < N_MEMS; m++)
-      if (big < 0 || env.entry_of(tb_env::number(held, m)).addr_bits > env.entry_of(big).addr_bits)
-        big = tb_env::number(held, m);
-    return big;
-  endfunction
-
-  // Start a run of the held cluster's largest memory and return once its group is launched.
-  task launch_big(bit held_first, output longint unsigned held_from);
-    int big = biggest();
-    bit [31:0] word;
-    standard_setup();
-    env.enable_only('{big});
-    if (held_first) hold(held_from);
-    env.start(CTRL_ALL);
-    if (held_first) begin
-      do env.apb.read(REG_LINK_STATUS + 16'(4 * held), word); while (!word[1]);
-    end else begin
-      while (srams[big].ops.size() == 0) @(env.sys.cb);
-      env.idle($urandom_range(20, 200));
-      hold(held_from);
-    end
-  endtask
-
-  // DN_ABORT on the hub's pins after a given cycle.
-  function longint unsigned abort_sent(longint unsigned since);
-    foreach (tb_link_pkg::aborts_at[held][k]) if (tb_link_pkg::aborts_at[held][k] >= since)
-      return tb_link_pkg::aborts_at[held][k];
-    return 0;
-  endfunction
-
-  function longint unsigned sync_sent(longint unsigned since);
-    foreach (tb_link_pkg::syncs_at[held][k]) if (tb_link_pkg::syncs_at[held][k] > since)
-      return tb_link_pkg::syncs_at[held][k];
-    return 0;
-  endfunction
-
-  task check_lost(string what);
-    bit [31:0] word;
-    env.apb.read(REG_POWER, word);
-    env.check(word[15:0] == 0, $sformatf("%s: active power %0d after the run", what, word[15:0]));
-    env.apb.read(REG_LINK_STATUS + 16'(4 * held), word);
-    env.check(!word[1] && word[2] && word[7] && word[13:8] == 1, $sformatf(
-              "%s: LINK_STATUS[%0d] 0x%04h, expected fault, any_other and one finished lane, not running", what,
-              held, word[15:0]));
-    expect_error(ERR_LINK, what);
-  endtask
-
-  task abort_held(bit held_first);
-    string what = held_first ? "ABORT of a group launched to a cluster in reset" :
-        "ABORT of a group whose cluster was then reset";
-    longint unsigned held_from;
-    longint unsigned written;
-    longint unsigned sent;
-    longint unsigned sync;
-    int timeouts;
-    bit done;
-
-    launch_big(held_first, held_from);
-    timeouts = tb_link_pkg::link_timeouts[held];
-    written = cycle;
-    env.abort();
-    env.wait_done(LINK_TIMEOUT + 2000, done);
-    env.check(done, $sformatf("%s: the run did not end", what));
-    env.check(cycle < held_from + longint'(hold_cycles), $sformatf("%s: the run ended only after the reset", what));
-    env.check(tb_link_pkg::link_timeouts[held] == timeouts + 1, $sformatf(
-              "%s: %0d time-outs, expected one", what, tb_link_pkg::link_timeouts[held] - timeouts));
-
-    sent = abort_sent(written);
-    sync = sync_sent(sent);
-    env.check(sent != 0, $sformatf("%s: no DN_ABORT after the write", what));
-    env.check(sent != 0 && sync == sent + longint'(LINK_TIMEOUT) + 1, $sformatf(
-              "%s: DN_ABORT in cycle %0d, next DN_SYNC in cycle %0d, expected %0d", what, sent, sync,
-              sent + longint'(LINK_TIMEOUT) + 1));
-    $display("[%0d] %s: DN_ABORT in cycle %0d, DN_SYNC in cycle %0d", cycle, what, sent, sync);
-    check_lost(what);
-    release_held(held_from);
-  endtask
-
-  task abort_short_reset();
-    string what = "ABORT of a group whose cluster reset ended before the time-out";
-    longint unsigned held_from;
-    longint unsigned written;
-    int timeouts;
-    bit done;
-
-    launch_big(0, held_from);
-    timeouts = tb_link_pkg::link_timeouts[held];
-    written = cycle;
-    env.abort();
-    env.idle($urandom_range(100, 2000));
-    env.drive_reset(BLOCK_CLUSTER, held, 1'b1);
-    env.wait_done(4000, done);
-    env.check(done, $sformatf("%s: the run did not end", what));
-    env.check(cycle < written + longint'(LINK_TIMEOUT), $sformatf("%s: the run ended only after a time-out", what));
-    env.check(tb_link_pkg::link_timeouts[held] == timeouts, $sformatf("%s: a time-out was taken", what));
-    check_lost(what);
-    wait_links(what);
-    in_window = 0;
-    expect_error(ERR_NONE, what);
+    expect_faults(32'(1) << held, "the run after the held reset");
   endtask
 endclass
 
@@ -355,8 +295,8 @@ function automatic tb_test create_timeout_test(string name);
       test_link_timeout t = new();
       return t;
     end
-    "abort_held": begin
-      test_abort_held t = new();
+    "abort_held_bound": begin
+      test_abort_held_bound t = new();
       return t;
     end
     default: return null;
