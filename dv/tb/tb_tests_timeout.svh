@@ -222,10 +222,81 @@ class test_link_timeout extends tb_link_test;
   endtask
 endclass
 
+// ABORT OF A GROUP LAUNCHED TO A CLUSTER ALREADY IN RESET
+// The cluster is held in reset before START, so its DN_LAUNCH and DN_ABORT are both lost. The
+// group's UP_DONE is owed from DN_ABORT, so the hub must take the link down LINK_TIMEOUT - 1
+// cycles after DN_ABORT is on its pins, send DN_SYNC two cycles later, and end the aborted run.
+class test_abort_held_bound extends test_link_timeout;
+  virtual task body();
+    int big = -1;
+    longint unsigned held_from;
+    longint unsigned written;
+    longint unsigned sent = 0;
+    longint unsigned sync = 0;
+    int timeouts;
+    bit done;
+    bit [31:0] word;
+
+    process::self().srandom(env.seed);
+    void'($value$plusargs("hold=%d", hold_cycles));
+    env.check(hold_cycles > 2 * LINK_TIMEOUT, "the reset must outlast two time-outs");
+    pick_memories();
+    for (int m = 0; m < N_MEMS; m++)
+      if (big < 0 || env.entry_of(tb_env::number(held, m)).addr_bits > env.entry_of(big).addr_bits)
+        big = tb_env::number(held, m);
+
+    // launch into the held cluster, then ABORT
+    standard_setup();
+    env.enable_only('{big});
+    hold(held_from);
+    env.start(CTRL_ALL);
+    do env.apb.read(REG_LINK_STATUS + 16'(4 * held), word); while (!word[1]);
+    timeouts = tb_link_pkg::link_timeouts[held];
+    written = cycle;
+    env.abort();
+    env.wait_done(LINK_TIMEOUT + 2000, done);
+    env.check(done, "the aborted run did not end");
+    env.check(cycle < held_from + longint'(hold_cycles), "the aborted run ended only after the reset");
+    env.check(tb_link_pkg::link_timeouts[held] == timeouts + 1, $sformatf(
+              "%0d time-outs, expected one", tb_link_pkg::link_timeouts[held] - timeouts));
+
+    // DN_SYNC exactly LINK_TIMEOUT + 1 cycles after DN_ABORT at the hub's pins
+    foreach (tb_link_pkg::aborts_at[held][k])
+      if (sent == 0 && tb_link_pkg::aborts_at[held][k] >= written) sent = tb_link_pkg::aborts_at[held][k];
+    foreach (tb_link_pkg::syncs_at[held][k])
+      if (sync == 0 && sent != 0 && tb_link_pkg::syncs_at[held][k] > sent) sync = tb_link_pkg::syncs_at[held][k];
+    $display("[%0d] DN_ABORT in cycle %0d, next DN_SYNC in cycle %0d", cycle, sent, sync);
+    env.check(sent != 0, "no DN_ABORT after the ABORT write");
+    env.check(sent != 0 && sync == sent + longint'(LINK_TIMEOUT) + 1, $sformatf(
+              "DN_ABORT in cycle %0d, next DN_SYNC in cycle %0d, expected %0d", sent, sync,
+              sent + longint'(LINK_TIMEOUT) + 1));
+
+    // the group was lost with its link
+    env.apb.read(REG_POWER, word);
+    env.check(word[15:0] == 0, $sformatf("active power %0d after the run", word[15:0]));
+    env.apb.read(REG_LINK_STATUS + 16'(4 * held), word);
+    env.check(!word[1] && word[2] && word[7] && word[13:8] == 1, $sformatf(
+              "LINK_STATUS[%0d] 0x%04h, expected fault, any_other and one finished lane, not running", held,
+              word[15:0]));
+    expect_error(ERR_LINK, "a group lost with its link after ABORT");
+    release_held(held_from);
+
+    // RUN AFTERWARDS
+    env.apb.write(REG_ERROR, 32'h0);
+    adopt_repairs();
+    checked_run();
+    expect_faults(32'(1) << held, "the run after the held reset");
+  endtask
+endclass
+
 function automatic tb_test create_timeout_test(string name);
   case (name)
     "link_timeout": begin
       test_link_timeout t = new();
+      return t;
+    end
+    "abort_held_bound": begin
+      test_abort_held_bound t = new();
       return t;
     end
     default: return null;
