@@ -795,8 +795,9 @@ upstream chain bits share the queue with the beats, so their order is kept.
 Any part can be reset at any step: the hub alone, the cluster alone, or a chip
 reset in which the hub, the cluster and both pipes each enter reset once, in
 any order. A pipe in reset loses every beat in it. While the cluster is in
-reset, the hub may give up an owed answer at any step and take the link down,
-as the answer time-out does. Traffic comes in three
+reset, the hub may give up an owed answer (a result read, a chain command or
+the UP_DONE of an aborted group) at any step and take the link down, as the
+answer time-out does. Traffic comes in three
 scenarios, chosen at the start so that the state space is a sum and not a
 product:
 

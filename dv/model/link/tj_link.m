@@ -730,7 +730,8 @@ end;
 -- answers within LINK_WAIT_MAX, so the time-out is taken only while the cluster is in reset.
 rule "hub answer time-out"
   hub.st = H_READY & cl.st = C_RESET &
-  (hub.result_out | hub.chain = HC_OPENING | hub.chain = HC_CLOSING | hub.chain = HC_SHIFTING) ==>
+  (hub.result_out | hub.chain = HC_OPENING | hub.chain = HC_CLOSING | hub.chain = HC_SHIFTING |
+   (hub.launch_out & hub.abort_sent)) ==>
 begin
   hub_lost_link();
 end;
@@ -857,6 +858,7 @@ cover "launch cut off by SYNC" cl.rx.left > 0 & dn.count > 0 & dn.slot[0].first 
 cover "diagnosis word cut off" hub.rx.left > 0 & up.count > 0 & up.slot[0].first;
 cover "stale READY dropped" hub.st = H_WAIT & up.count > 0 & up.slot[0].op = U_READY & up.slot[0].arg != hub.epoch;
 cover "answer time-out with a chain write out" hub.st = H_READY & cl.st = C_RESET & hub.chain = HC_SHIFTING;
+cover "answer time-out with an aborted group" hub.st = H_READY & cl.st = C_RESET & hub.launch_out & hub.abort_sent;
 cover "chain write across a cluster reset" hub.chain = HC_SHIFTING & cl.st = C_RESET;
 cover "answers of two kinds in flight" up.count = 2 & up.slot[0].op != up.slot[1].op & up.slot[0].first & up.slot[1].first &
   up.slot[0].op != U_HELLO & up.slot[1].op != U_HELLO;
