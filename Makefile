@@ -28,7 +28,7 @@ COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,1
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) pnr all lint elab test coverage mutants ci clean model synth-bira synth-sched accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
+.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) pnr all lint elab test coverage mutants mutant-proofs ci clean model synth-bira synth-sched accept boot-full full-count $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
@@ -103,6 +103,10 @@ clean:
 # MUTANTS
 mutants:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --mutants
+
+# the equivalence proofs of dv/mutants/proved.list alone, without the rows' tests
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove.py --build $(BUILD) --jobs $(JOBS)
 
 # FORMAL
 # every dv/formal/<block>/<job>.sby, one run per task, passing only on a PASS status

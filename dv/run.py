@@ -388,20 +388,30 @@ def main():
     mutant_jobs = {}
     order = []
     waived = {}
+    proved = {}
     if args.mutants:
         spec = importlib.util.spec_from_file_location("mutants", ROOT / "dv" / "mutants" / "run.py")
         mutants = importlib.util.module_from_spec(spec)
         spec.loader.exec_module(mutants)
+        spec = importlib.util.spec_from_file_location("proofs", ROOT / "dv" / "mutants" / "prove.py")
+        proofs = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(proofs)
         waived_file = ROOT / "dv" / "mutants" / "waived.list"
         waived = {entry[0]: " ".join(entry[1:]) for entry in read_list(waived_file)} if waived_file.exists() else {}
+        proved = proofs.load_list()
         for row in mutants.load_rows():
             rows.setdefault(row["test"].split("/", 1)[0], []).append(row)
             order.append(row["id"])
 
+    # a row settled by proof runs its test, then the proof
     def queue_mutants(bench):
         for row in rows.pop(bench, []):
-            mutant_jobs[row["id"]] = pool.submit(PRIORITY_MUTANT, mutants.run_row, row, build / "mutants",
-                                                 args.coverage, threads=threads)
+            if row["id"] in proved:
+                mutant_jobs[row["id"]] = pool.submit(PRIORITY_MUTANT, proofs.run_proved_row, row, build / "mutants",
+                                                     proved[row["id"]][0], args.coverage, threads=threads)
+            else:
+                mutant_jobs[row["id"]] = pool.submit(PRIORITY_MUTANT, mutants.run_row, row, build / "mutants",
+                                                     args.coverage, threads=threads)
 
     # A build queues its bench's tests and mutants before it returns, so they are known once it is done.
     def build_and_queue(granted, name, files, top, extra, tests):
@@ -456,8 +466,12 @@ def main():
     for ident in order:
         row, outcome = mutant_jobs[ident].result()
         log = build / "mutants" / row["id"] / "run.log"
-        ok = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+        ok = outcome in ("killed", "proved") or (outcome == "survived" and row["id"] in waived)
         note = f" (waived: {waived[row['id']]})" if row["id"] in waived else ""
+        if row["id"] in proved:
+            note = f" (by {proved[row['id']][0]}: {proved[row['id']][1]})"
+            proof_log = build / "mutants" / f"{row['id']}_proof" / "proof.log"
+            log = proof_log if proof_log.exists() else log
         print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {outcome}{note}", flush=True)
         results.append((f"mutant/{row['id']}", ok, 0.0, log))
         outcomes[outcome + (" and waived" if outcome == "survived" and row["id"] in waived else "")] += 1

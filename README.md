@@ -79,7 +79,7 @@ testbench models. Ports, links, registers and algorithms are specified in
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Test lists and the known-failure list |
 | `dv/netlist/` | Netlist checks: the parameter printer, the Icarus reset testbench and their driver |
-| `dv/mutants/` | Mutant draw and run scripts |
+| `dv/mutants/` | Mutant draw, run and proof scripts |
 | `doc/` | Interface specification, design review, known issues |
 | `include/` | C register header |
 | `syn/` | Synthesis and layout configuration |
@@ -87,7 +87,7 @@ testbench models. Ports, links, registers and algorithms are specified in
 ## Build and test
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
-with Yices and Bitwuzla, GNU make, Python 3, ccache, lcov and OpenOCD.
+with Yices and Bitwuzla, eqy, GNU make, Python 3, ccache, lcov and OpenOCD.
 `make model` also needs rumur, the synthesis and netlist targets need the
 OpenROAD flow scripts in `$FLOW_HOME`, and `make netlist-x` needs Icarus
 Verilog 13.
@@ -99,6 +99,7 @@ make test     # every unit and top-level test, on both builds
 make coverage # the tests built with coverage; lines and branches of rtl/ and the cover points
 make formal   # SymbiYosys proofs of dv/formal/ (doc/formal.rst)
 make mutants  # the mutant table, each row against its test
+make mutant-proofs # the eqy proofs of the rows settled by proof, without their tests
 make model    # Murphi model of the hub-cluster link (outside CI)
 make accept   # 2,000 seeded chips against the model and the solver (outside CI)
 make boot-full # full-size boot tests beyond the one in make test (outside CI)
