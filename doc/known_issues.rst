@@ -267,7 +267,9 @@ Targets missed
   Compiling at -O0 saves a third of the C++ time but makes one_cluster run
   ten times slower. Since the chain proof grew to a 20-bit chain, its cover
   job takes about 7 minutes of one core instead of 40 s, which the
-  figures above do not include.
+  figures above do not include. Neither do the 202 CPU seconds of the eqy
+  proof of M03 (make mutant-proofs), which the mutant stage now runs after
+  the row's test.
 
   The mixes now run in the default build only. The min-build mix benches
   have left CI, and their random_chips seeds run on mix_a_full, mix_b_full
@@ -435,6 +437,14 @@ Weaknesses found by reasoning
   hold the last data bits of the previous load, and a boot after a hub reset
   alone passes if those bits equal the marker. The testbench's extra flops
   clear like shadow flops, so no test covers this case.
+- **Waived mutant M09 can be seen.** Its waiver says the collar's compare
+  flag is not read in the first cycle after reset, but eqy finds the
+  changed reset value visible. The mutant compares the memory's read data
+  in cycle LATENCY + 1 after reset without a read, and reports a false fail
+  one cycle later when that data is nonzero, or loses a state read answered
+  in the same cycle. No test leaves nonzero data on a memory's read port
+  across a collar reset, so M09 survives its test. The trace is in
+  ``doc/mutants.rst``.
 
 Test failures
 -------------
