@@ -267,9 +267,9 @@ Targets missed
   Compiling at -O0 saves a third of the C++ time but makes one_cluster run
   ten times slower. Since the chain proof grew to a 20-bit chain, its cover
   job takes about 7 minutes of one core instead of 40 s, which the
-  figures above do not include. Neither do the 202 CPU seconds of the eqy
-  proof of M03 (make mutant-proofs), which the mutant stage now runs after
-  the row's test.
+  figures above do not include. Neither do the 202 to 252 CPU seconds of
+  the eqy proof of M03 (make mutant-proofs), which the mutant stage now runs
+  after the row's test.
 
   The mixes now run in the default build only. The min-build mix benches
   have left CI, and their random_chips seeds run on mix_a_full, mix_b_full

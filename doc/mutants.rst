@@ -61,15 +61,16 @@ The registers that the fault changes are left unmatched together with the flags 
 they are read. They then share one partition, where PDR (``abc pdr``) finds the invariant without
 a depth bound.
 
-======  ========  =================================================  ====================  ========
+======  ========  =================================================  ====================  ============
 Row     Unit      Size                                               Result                CPU time
-======  ========  =================================================  ====================  ========
-M03     tj_bira   as shipped, four spare rows and two spare columns  PASS, 187 partitions  202 s
-======  ========  =================================================  ====================  ========
+======  ========  =================================================  ====================  ============
+M03     tj_bira   as shipped, four spare rows and two spare columns  PASS, 187 partitions  202 to 252 s
+======  ========  =================================================  ====================  ============
 
 M03 changes the reset value of the analyzer's verify flag. Every load writes the flag, and the flag
-is read only for a word that was accepted after a load. The CPU time is that of
-``make mutant-proofs`` with two jobs (215 s of wall time), which runs the proofs without the tests.
+is read only for a word that was accepted after a load. The CPU time is that of two runs of
+``make mutant-proofs`` with two jobs on a shared machine (215 and 253 s of wall time), which runs
+the proofs without the tests.
 
 The same check fails on M09, with the collar at 256 words of 8 bits, read latency 2, one spare row
 and one spare column, checked whole with only its ports matched (``dv/mutants/M09.eqy``). The
