@@ -36,10 +36,9 @@ M10, M11 and M12 stay out of the table, which has 33 rows. ``make mutants`` runs
 prints the count of each outcome.
 
 A row that survives its test needs a new test, or a proof of equivalence with eqy or mcy. At most
-two rows may be waived, each with its reason, and ``dv/mutants/waived.list`` holds them:
-
-- M03 changes the reset value of the analyzer's verify flag. Every load writes the flag, and the
-  lane accepts no word before its first load, so the change cannot be seen.
+two rows may be waived, each with its reason, and ``dv/mutants/waived.list`` holds them. No row is
+waived now. M03 was waived until it was proved equivalent, and M09 until a test caught it (both
+below).
 
 The first run had M01 and M02 survive ``random_1``, the analyzer test they were drawn with. They
 fail the analyzer's ``committed`` and ``verify`` runs, so their rows name those tests. In the same
@@ -68,3 +67,41 @@ Two more rows now name a test other than the one they were drawn with:
 
 M34 and M35 fail ``dr2_committed``, the test that M10 and M11 named. A row that survives its
 test and is not waived is in the known-issues list with its reason.
+
+Proofs of equivalence
+---------------------
+
+``dv/mutants/proved.list`` names the rows settled by proof, with the tool and the reason, and
+``dv/mutants/<id>.eqy`` holds each row's eqy configuration. ``dv/mutants/prove.py`` applies the
+fault to a copy under ``build/`` exactly as the runner does, places the unchanged ``rtl/`` beside
+it as the original, and runs eqy there. In the mutant stage the row's own test runs first and must
+not catch the fault, then the proof runs. The row counts as proved only when eqy reports PASS. A
+failed, undecided or timed-out proof, a missing eqy, or a kill by the test fails the stage.
+
+eqy starts the original with every register unknown and compares an output only in cycles in
+which the original's value is known, while the mutant may start in any state. The design has a
+synchronous reset and relies on no initial value, so this is equivalence from the first reset on,
+for every input sequence, later resets included. The configuration of M03 keeps only register
+outputs named, so eqy cuts the design at every matched register and proves one partition per
+register.
+The registers that the fault changes are left unmatched together with the flags that decide when
+they are read. They then share one partition, where PDR (``abc pdr``) finds the invariant without
+a depth bound.
+
+======  ========  =================================================  ====================  ============
+Row     Unit      Size                                               Result                CPU time
+======  ========  =================================================  ====================  ============
+M03     tj_bira   as shipped, four spare rows and two spare columns  PASS, 187 partitions  202 to 252 s
+======  ========  =================================================  ====================  ============
+
+M03 changes the reset value of the analyzer's verify flag. Every load writes the flag, and the flag
+is read only for a word that was accepted after a load. The CPU time is that of two runs of
+``make mutant-proofs`` with two jobs on a shared machine (215 and 253 s of wall time), which runs
+the proofs without the tests.
+
+The same check fails on M09, with the collar at 256 words of 8 bits, read latency 2, one spare row
+and one spare column, checked whole with only its ports matched (``dv/mutants/M09.eqy``, run by
+``python3 dv/mutants/prove.py M09`` in 14 CPU seconds). In its trace the mutant's compare flag is
+set in the first cycle after reset, the memory read data is 0x80 two cycles later, and the collar
+then reports a failing word on resp_o instead of answering a state read. That is the fault that
+``link_reset_compare`` catches at the top level.
