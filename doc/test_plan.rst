@@ -166,15 +166,32 @@ real-power check at the collars runs in every test.
        the specification gives, other registers are served at once, the other cluster's run matches
        the model, the lost group releases its power, DN_SYNC is repeated through the reset, and the
        link, RESULT reads and chain loads work once the reset ends.
+   * - abort_held_bound
+     - small, small_full
+     - ABORT of a run whose group was launched to a cluster already held in reset, so neither
+       DN_LAUNCH nor DN_ABORT reaches it. The next DN_SYNC must leave exactly LINK_TIMEOUT + 1
+       cycles after DN_ABORT, and the run must end with the lane ABORTED, its power released, the
+       fault bit and ERR_LINK, before the reset ends.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
+   * - link_reset_compare
+     - small, small_full
+     - Three resets of one cluster, 1 to 10 cycles long, while its collars compare reads. A
+       monitor at every collar requires each failing word on resp_o to follow a compared read of
+       that collar by 2 + LATENCY cycles with no reset in between. ERR_LINK after each reset, the
+       cluster's fault bit, and a checked run afterwards.
    * - meet_table_open, meet_two_chains, meet_held_reset
      - small
      - A type table write while a chain is open (CHAIN_CTRL.length follows the table, the load
        keeps the length of its OPEN), OPEN of a second cluster with the first still open (START
        refused until both are closed, the first load intact), and a RESULT read sent to a
        cluster held in reset for 400 cycles, refused only after the reset ends.
+   * - meet_open_group
+     - small, small_full
+     - OPEN of a cluster that runs a group started by an injected DN_LAUNCH. The cluster answers
+       refused, CHAIN_CTRL shows no load open and the error bit, a CHAIN_DATA write shifts
+       nothing, the stray UP_DONE records ERR_LINK, and START is taken afterwards.
    * - meet_program_open, meet_regacc_chain
      - small_full
      - PROGRAM written while an APB chain is open and RELEASE written during the pass. The pass
@@ -230,6 +247,11 @@ real-power check at the collars runs in every test.
      - The log against the injected fails in order, a fail on every cycle, exact overflow, an
        unrepairable memory's full log, the clear, and the newest entry read over APB while words
        are stored, with a clear in mid-run.
+   * - abort_diag
+     - small_full
+     - ABORT while a failing read on every cycle keeps the cluster's diagnosis buffer full. The
+       group's UP_DONE must leave within LINK_ABORT_MAX of DN_ABORT at the cluster's port, with
+       the lane ABORTED and at least 12 words still ahead of it, at zero and four stages.
 
 At full size (fullsize_full), boot_accept at two link stages runs in CI from
 ``fullsize_full.list``. Its other stage counts and boot_reset are in ``fullsize_full.boot.list``,
@@ -262,6 +284,11 @@ specification now states these rules, and we looked for a top-level test of each
        the cluster's worst case, an abort with four lanes at read latency 3, because the small
        configuration, where the link tests run, has no four memories of one type at that latency
        in a cluster.
+   * - A cluster sends the UP_DONE of an aborted group within LINK_ABORT_MAX (128) cycles of
+       DN_ABORT
+     - abort_diag
+     - A full diagnosis buffer, the longest case we found, at zero and four stages. No test adds
+       single-beat answers or stray beats to it.
    * - The hub sends a cluster nothing but DN_SYNC until four cycles after the UP_READY of its
        latest DN_SYNC, after its own reset and after an UP_HELLO on a ready link
      - link_late_ready, link_resets
