@@ -27,6 +27,8 @@ package tb_tests_pkg;
 `include "tb_tests_abort_race.svh"
 `include "tb_tests_meet.svh"
 `include "tb_tests_timeout.svh"
+`include "tb_tests_abort_held.svh"
+`include "tb_tests_enable_pause.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -47,6 +49,10 @@ package tb_tests_pkg;
       test = create_meet_test(name);
       if (test != null) return test;
       test = create_timeout_test(name);
+      if (test != null) return test;
+      test = create_abort_held_test(name);
+      if (test != null) return test;
+      test = create_enable_pause_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin

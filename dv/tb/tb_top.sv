@@ -123,7 +123,7 @@ module tb_top;
     if (!hub_rst_n) tb_link_pkg::hub_reset(N_CLUSTERS);
     else
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        if (link_dn_valid[c][0]) tb_link_pkg::hub_sent(c, link_dn_data[c][LINK_W-1:0]);
+        if (link_dn_valid[c][0]) tb_link_pkg::hub_sent(c, tb_sram_pkg::cycle, link_dn_data[c][LINK_W-1:0]);
         if (link_up_valid[c][0]) begin
           tb_link_pkg::hub_received(c, tb_sram_pkg::cycle, link_up_data[c][LINK_W-1:0]);
           tb_link_pkg::log_beat(1, c, tb_sram_pkg::cycle, link_up_data[c][LINK_W-1:0]);
