@@ -166,6 +166,16 @@ real-power check at the collars runs in every test.
        the specification gives, other registers are served at once, the other cluster's run matches
        the model, the lost group releases its power, DN_SYNC is repeated through the reset, and the
        link, RESULT reads and chain loads work once the reset ends.
+   * - abort_held
+     - small, small_full
+     - An ABORT with every cluster answering must end the run within 200 cycles, with no ERR_LINK
+       and no lost link. Then a group runs on the largest memory of cluster 1, cluster 0 finishes,
+       and cluster 1 is held in reset before ABORT is written. In the ``timeout`` case the DN_ABORT
+       leaves within four cycles, the time-out's DN_SYNC follows LINK_TIMEOUT + 2 cycles after it,
+       and the run ends within 64 cycles of that. In the ``early`` case the reset ends 100 to 4,000
+       cycles after the ABORT and the run ends at the UP_HELLO. Both check ERR_LINK, the fault bit,
+       the status word of a lost group, zero power, cluster 0's results against the model, a link
+       that comes back without another error, and a checked run afterwards.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
@@ -201,6 +211,17 @@ real-power check at the collars runs in every test.
      - small_full
      - The chain_length faults at boot from a chip reset and after a hub reset alone, with
        records or old contents that put the marker in place.
+   * - enable_pause, boot_enable_pause
+     - small, small_full
+     - chain_en_i of one collar held at 0 or 1 through plain loads that pause. Over APB the
+       collars first get committed spares, then every load pauses 150 to 600 cycles where the
+       marker sits in the held collar, every other load at random elsewhere too. At boot, records
+       of an absent cluster make the loader wait before one slot. A cycle model of the held chain,
+       fed with the shift cycles of a load with the same pauses, chooses data or records whose
+       out-stream passes the stream rules. It must predict every CHAIN_DATA read, and with the
+       enable held at 1 at least one load must pass the rules (``+crafted``, 0 at four stages,
+       where no data does). Every UPDATE must fail with ERR_CHAIN and leave every active register
+       as it was, and the boot must report the cluster in BOOT_CHAIN_ERR and keep its collars busy.
    * - random_chips_fuse
      - small_full
      - Seeded chips that program a pass, decode the image, reboot and re-test.
