@@ -25,7 +25,6 @@ package tb_link_pkg;
       down_log[c].delete();
       up_log[c].delete();
       shift_log[c].delete();
-      aborts_sent[c].delete();
     end
   endfunction
 
@@ -90,18 +89,19 @@ package tb_link_pkg;
 
   int link_timeouts[MAX_CLUSTERS];
   int syncs_sent[MAX_CLUSTERS];
-  longint unsigned timeout_sync[MAX_CLUSTERS];  // DN_SYNC of the latest time-out, at the hub
-  longint unsigned aborts_sent[MAX_CLUSTERS][$];  // DN_ABORT first beats leaving the hub
+  // cycles of DN_ABORT and DN_SYNC on the hub's pins
+  longint unsigned aborts_at[MAX_CLUSTERS][$];
+  longint unsigned syncs_at[MAX_CLUSTERS][$];
 
   function automatic void hub_sent(int cluster, longint unsigned cycle, link_beat_t beat);
-    if (opcode_of(beat) == int'(DN_ABORT) && record) aborts_sent[cluster].push_back(cycle);
+    if (opcode_of(beat) == int'(DN_ABORT)) aborts_at[cluster].push_back(cycle);
     if (opcode_of(beat) != int'(DN_SYNC)) return;
+    syncs_at[cluster].push_back(cycle);
     syncs_sent[cluster]++;
     if (ready[cluster]) begin
       ready[cluster] = 0;
       link_losses[cluster]++;
       link_timeouts[cluster]++;
-      timeout_sync[cluster] = cycle;
     end
     epoch[cluster] = beat.data[EPOCH_W-1:0];
     sync_sent[cluster] = 1;

@@ -27,7 +27,7 @@ package tb_tests_pkg;
 `include "tb_tests_abort_race.svh"
 `include "tb_tests_meet.svh"
 `include "tb_tests_timeout.svh"
-`include "tb_tests_abort_held.svh"
+`include "tb_tests_abort_reset.svh"
 `include "tb_tests_enable_pause.svh"
 
   // TEST SELECTION
@@ -50,7 +50,7 @@ package tb_tests_pkg;
       if (test != null) return test;
       test = create_timeout_test(name);
       if (test != null) return test;
-      test = create_abort_held_test(name);
+      test = create_abort_reset_test(name);
       if (test != null) return test;
       test = create_enable_pause_test(name);
       if (test != null) return test;

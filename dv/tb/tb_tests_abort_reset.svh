@@ -4,7 +4,7 @@
 // answer time-out, so the run must end once the time-out takes the link down, or at the
 // cluster's UP_HELLO when its reset ends first (case early). Each case starts with an ABORT
 // that meets no reset and ends with a run checked against the model.
-class test_abort_held extends tb_link_test;
+class test_abort_in_reset extends tb_link_test;
   int held = N_CLUSTERS - 1;
   int other = 0;
   int big = -1;  // largest memory of the held cluster
@@ -19,7 +19,7 @@ class test_abort_held extends tb_link_test;
     process::self().srandom(env.seed);
     void'($value$plusargs("case=%s", name));
     if (!(name inside {"timeout", "early"})) begin
-      env.fail($sformatf("no abort_held case named %s", name));
+      env.fail($sformatf("no abort_in_reset case named %s", name));
       return;
     end
     pick_memories();
@@ -28,7 +28,7 @@ class test_abort_held extends tb_link_test;
       if (big < 0 || env.entry_of(num).addr_bits > env.entry_of(big).addr_bits) big = num;
     end
     foreach (list[k]) if (list[k] / MAX_MEMS == other) others.push_back(list[k]);
-    $display("[%0d] abort_held %s: cluster %0d held, memory %s runs there, %0d memories of cluster %0d", cycle, name,
+    $display("[%0d] abort_in_reset %s: cluster %0d held, memory %s runs there, %0d memories of cluster %0d", cycle, name,
              held, tb_scoreboard::mem_name(big), others.size(), other);
 
     fork
@@ -109,7 +109,8 @@ class test_abort_held extends tb_link_test;
     longint unsigned limit;
     int timeouts = tb_link_pkg::link_timeouts[held];
     int losses = tb_link_pkg::link_losses[held];
-    int aborts = tb_link_pkg::aborts_sent[held].size();
+    int aborts = tb_link_pkg::aborts_at[held].size();
+    int syncs = tb_link_pkg::syncs_at[held].size();
     int release_after = $urandom_range(100, 4000);
     int members[$] = others;
     bit [31:0] word;
@@ -139,6 +140,8 @@ class test_abort_held extends tb_link_test;
     env.check(word[held] && tb_link_pkg::link_timeouts[held] == timeouts, $sformatf(
               "link of cluster %0d lost before the ABORT (LINK_READY 0x%08h)", held, word));
 
+    aborts = tb_link_pkg::aborts_at[held].size();
+    syncs = tb_link_pkg::syncs_at[held].size();
     env.abort();
     aborted = cycle;
     if (early)
@@ -151,15 +154,15 @@ class test_abort_held extends tb_link_test;
       join_none
 
     // DN_ABORT leaves the hub within four cycles of the write
-    while (tb_link_pkg::aborts_sent[held].size() == aborts && cycle < aborted + 8) @(env.sys.cb);
-    env.check(tb_link_pkg::aborts_sent[held].size() == aborts + 1, $sformatf(
+    while (tb_link_pkg::aborts_at[held].size() == aborts && cycle < aborted + 8) @(env.sys.cb);
+    env.check(tb_link_pkg::aborts_at[held].size() == aborts + 1, $sformatf(
               "%0d DN_ABORT sent to cluster %0d after the ABORT write in cycle %0d",
-              tb_link_pkg::aborts_sent[held].size() - aborts, held, aborted));
-    sent = tb_link_pkg::aborts_sent[held].size() > aborts ? tb_link_pkg::aborts_sent[held][aborts] : aborted;
+              tb_link_pkg::aborts_at[held].size() - aborts, held, aborted));
+    sent = tb_link_pkg::aborts_at[held].size() > aborts ? tb_link_pkg::aborts_at[held][aborts] : aborted;
     env.check(sent <= aborted + 4, $sformatf("DN_ABORT left in cycle %0d, ABORT write done in %0d", sent, aborted));
 
     limit = early ? aborted + longint'(release_after) + longint'(env.stages_up(held)) + 2 + END_MARGIN :
-        sent + LINK_TIMEOUT + 2 + END_MARGIN;
+        sent + LINK_TIMEOUT + 1 + END_MARGIN;
     wait_irq(aborted, limit, ended);
     if (ended == 0) begin
       env.apb.read(REG_STATUS, word);
@@ -179,14 +182,14 @@ class test_abort_held extends tb_link_test;
       env.check(tb_link_pkg::link_losses[held] == losses + 1, $sformatf("%0d link losses of cluster %0d, expected one",
                                                                          tb_link_pkg::link_losses[held] - losses, held));
     end else begin
-      longint unsigned loss = tb_link_pkg::timeout_sync[held];
+      longint unsigned loss = tb_link_pkg::syncs_at[held].size() > syncs ? tb_link_pkg::syncs_at[held][syncs] : 0;
       env.check(tb_link_pkg::link_timeouts[held] == timeouts + 1, $sformatf(
                 "%0d answer time-outs of cluster %0d after the ABORT, expected one",
                 tb_link_pkg::link_timeouts[held] - timeouts, held));
       if (tb_link_pkg::link_timeouts[held] == timeouts + 1) begin
-        env.check(loss >= sent + LINK_TIMEOUT && loss <= sent + LINK_TIMEOUT + 2, $sformatf(
+        env.check(loss == sent + LINK_TIMEOUT + 1, $sformatf(
                   "DN_SYNC of the time-out in cycle %0d, DN_ABORT in %0d, expected %0d cycles later", loss, sent,
-                  LINK_TIMEOUT + 2));
+                  LINK_TIMEOUT + 1));
         env.check(ended == 0 || ended <= loss + END_MARGIN, $sformatf(
                   "run ended in cycle %0d, link lost in %0d", ended, loss));
       end
@@ -275,10 +278,10 @@ class test_abort_held extends tb_link_test;
   endtask
 endclass
 
-function automatic tb_test create_abort_held_test(string name);
+function automatic tb_test create_abort_reset_test(string name);
   case (name)
-    "abort_held": begin
-      test_abort_held t = new();
+    "abort_in_reset": begin
+      test_abort_in_reset t = new();
       return t;
     end
     default: return null;
