@@ -439,12 +439,12 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-- **abort_held.** The ``timeout`` entries hold a cluster in reset while its
+- **abort_in_reset.** The ``timeout`` entries hold a cluster in reset while its
   group runs and then write ABORT. The run must end once the group's UP_DONE
   has been owed for LINK_TIMEOUT cycles after DN_ABORT, but it waits until
   the reset ends, as described under a group on a cluster held in reset
   above. With seed 803 on small_full the run was still busy (STATUS
-  0x00000109) 8,264 cycles after the ABORT, with no time-out seen. The
+  0x00000109) 8,260 cycles after the ABORT, with no time-out seen. The
   ``early`` entries, whose reset ends before the time-out, pass. The four
   ``timeout`` entries are listed in ``known_failures.list``.
 - **enable_pause1 and boot_enable_pause1.** These hold chain_en_i of one
@@ -452,8 +452,8 @@ Test failures
   the shifts, as described under a stuck enable and a pause after a plain
   OPEN above. Over APB (cluster 0, collar 3, a pause of 450 cycles before the
   fourth CHAIN_DATA write, seed 831) two of four crafted loads pass the
-  stream rules, and their UPDATE completes without error and loads every
-  collar of the cluster wrong. At boot (cluster 0, collar 2, 40 records of an
+  stream rules, and their UPDATE completes without error and loads wrong
+  spares into six of the cluster's seven collars. At boot (cluster 0, collar 2, 40 records of an
   absent cluster ahead of slot 2, seed 833) the cluster is released with no
   chain error. The entries at zero stages, at one stage each way and the
   boot entry at four stages are listed in ``known_failures.list``. At four

@@ -166,12 +166,12 @@ real-power check at the collars runs in every test.
        the specification gives, other registers are served at once, the other cluster's run matches
        the model, the lost group releases its power, DN_SYNC is repeated through the reset, and the
        link, RESULT reads and chain loads work once the reset ends.
-   * - abort_held
+   * - abort_in_reset
      - small, small_full
      - An ABORT with every cluster answering must end the run within 200 cycles, with no ERR_LINK
        and no lost link. Then a group runs on the largest memory of cluster 1, cluster 0 finishes,
        and cluster 1 is held in reset before ABORT is written. In the ``timeout`` case the DN_ABORT
-       leaves within four cycles, the time-out's DN_SYNC follows LINK_TIMEOUT + 2 cycles after it,
+       leaves within four cycles, the time-out's DN_SYNC follows LINK_TIMEOUT + 1 cycles after it,
        and the run ends within 64 cycles of that. In the ``early`` case the reset ends 100 to 4,000
        cycles after the ABORT and the run ends at the UP_HELLO. Both check ERR_LINK, the fault bit,
        the status word of a lost group, zero power, cluster 0's results against the model, a link
