@@ -219,8 +219,10 @@ real-power check at the collars runs in every test.
        of an absent cluster make the loader wait before one slot. A cycle model of the held chain,
        fed with the shift cycles of a load with the same pauses, chooses data or records whose
        out-stream passes the stream rules. It must predict every CHAIN_DATA read, and with the
-       enable held at 1 at least one load must pass the rules (``+crafted``, 0 at four stages,
-       where no data does). Every UPDATE must fail with ERR_CHAIN and leave every active register
+       enable held at 1 two loads must pass the rules, with up to 16 more crafted loads run until
+       they do (``+crafted``, 0 at four stages, where no data does). The spacing of a load can
+       differ from the one before by a few cycles. Every UPDATE must fail with ERR_CHAIN and leave
+       every active register
        as it was, and the boot must report the cluster in BOOT_CHAIN_ERR and keep its collars busy.
    * - random_chips_fuse
      - small_full

@@ -127,12 +127,13 @@ endclass
 // loads then pause between CHAIN_DATA writes, for hundreds of cycles where the marker sits in
 // the held collar and at random elsewhere. Every other load keeps one set of pauses and carries
 // data crafted for the spacing of the previous load with those pauses. The spacing can move by
-// a few cycles from one load to the next, so not every crafted load passes the stream rules.
+// a few cycles from one load to the next, so crafted loads are repeated, up to 16 more, until
+// enough of them pass the stream rules.
 class test_enable_pause extends tb_enable_pause_test;
   virtual task run_case();
     repair_state_t image[int];
     int loads = 8;
-    int wanted = 1;  // loads that must pass the stream rules with the enable held at 1
+    int wanted = 2;  // loads that must pass the stream rules with the enable held at 1
     int plan[$];
     longint unsigned timing[$];
     bit [31:0] reads[$];
@@ -159,6 +160,13 @@ class test_enable_pause extends tb_enable_pause_test;
       else plan_gaps(0, gaps);
       one_load(n, gaps, stuck && n % 2 == 0, timing, shifts);
       if (n % 2 == 0) timing = shifts;
+    end
+
+    // more crafted loads until enough of them met the spacing they were made for
+    for (int n = loads; stuck && crafted < wanted && n < loads + 16; n++) begin
+      longint unsigned shifts[$];
+      one_load(n, plan, 1, timing, shifts);
+      timing = shifts;
     end
     $display("[%0d] %s: %0d of %0d loads pass the stream rules", cycle, label, crafted, tried);
     if (stuck) env.check(crafted >= wanted, $sformatf("%s: %0d loads passed the stream rules, %0d needed to prove the case",
