@@ -2,8 +2,9 @@
 // A group runs on the largest memory of one cluster, the other cluster's memories finish, and
 // the first cluster is then held in reset. After ABORT the group's UP_DONE is owed under the
 // answer time-out, so the run must end once the time-out takes the link down, or at the
-// cluster's UP_HELLO when its reset ends first (case early). Each case starts with an ABORT
-// that meets no reset and ends with a run checked against the model.
+// cluster's UP_HELLO when its reset ends first (case early). In case before the cluster is
+// held from before START, so the group's DN_LAUNCH never reaches it. Each case starts with an
+// ABORT that meets no reset and ends with a run checked against the model.
 class test_abort_in_reset extends tb_link_test;
   int held = N_CLUSTERS - 1;
   int other = 0;
@@ -18,7 +19,7 @@ class test_abort_in_reset extends tb_link_test;
   virtual task body();
     process::self().srandom(env.seed);
     void'($value$plusargs("case=%s", name));
-    if (!(name inside {"timeout", "early"})) begin
+    if (!(name inside {"timeout", "early", "before"})) begin
       env.fail($sformatf("no abort_in_reset case named %s", name));
       return;
     end
@@ -38,7 +39,7 @@ class test_abort_in_reset extends tb_link_test;
 
     plain_abort();
     if (env.failures != 0) return;
-    held_abort(name == "early");
+    held_abort(name == "early", name == "before");
     if (env.failures != 0) return;
 
     // RUN AFTERWARDS
@@ -100,7 +101,7 @@ class test_abort_in_reset extends tb_link_test;
   endtask
 
   // ABORT WHILE THE CLUSTER OF A RUNNING GROUP IS HELD IN RESET
-  task held_abort(bit early);
+  task held_abort(bit early, bit held_first);
     longint unsigned held_from;
     longint unsigned aborted;
     longint unsigned sent;
@@ -122,13 +123,20 @@ class test_abort_in_reset extends tb_link_test;
     predict_run(CTRL_ALL);
     env.apb.write(REG_ERROR, 32'h0);
     env.apb.write(REG_IRQ_STATUS, 32'h7);
-    env.start(CTRL_ALL);
-    while (srams[big].ops.size() == 0) @(env.sys.cb);
-    env.idle($urandom_range(20, 200));
-
     in_window = 1;
-    env.drive_reset(BLOCK_CLUSTER, held, 1'b0);
-    held_from = cycle;
+    if (held_first) begin
+      env.drive_reset(BLOCK_CLUSTER, held, 1'b0);
+      held_from = cycle;
+      env.idle($urandom_range(1, 200));
+      env.start(CTRL_ALL);
+      do env.apb.read(REG_LINK_STATUS + 16'(4 * held), word); while (!word[1]);
+    end else begin
+      env.start(CTRL_ALL);
+      while (srams[big].ops.size() == 0) @(env.sys.cb);
+      env.idle($urandom_range(20, 200));
+      env.drive_reset(BLOCK_CLUSTER, held, 1'b0);
+      held_from = cycle;
+    end
     other_finished();
     env.idle($urandom_range(10, 2000));
 
