@@ -445,8 +445,10 @@ Test failures
   the reset ends, as described under a group on a cluster held in reset
   above. With seed 803 on small_full the run was still busy (STATUS
   0x00000109) 8,260 cycles after the ABORT, with no time-out seen. The
-  ``early`` entries, whose reset ends before the time-out, pass. The four
-  ``timeout`` entries are listed in ``known_failures.list``.
+  ``before`` entries, where the cluster is held from before START, fail the
+  same way. The ``early`` entries, whose reset ends before the time-out,
+  pass. The ``timeout`` and ``before`` entries are listed in
+  ``known_failures.list``.
 - **enable_pause1 and boot_enable_pause1.** These hold chain_en_i of one
   collar at 1 and load after a plain OPEN with data chosen for the spacing of
   the shifts, as described under a stuck enable and a pause after a plain
