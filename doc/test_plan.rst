@@ -175,9 +175,9 @@ real-power check at the collars runs in every test.
        and the run ends within 64 cycles of that. In the ``early`` case the reset ends 100 to 4,000
        cycles after the ABORT and the run ends at the UP_HELLO. The ``before`` case holds the
        cluster from before START, so its DN_LAUNCH is lost, and is timed like ``timeout``. Each
-       checks ERR_LINK, the fault bit,
-       the status word of a lost group, zero power, cluster 0's results against the model, a link
-       that comes back without another error, and a checked run afterwards.
+       checks ERR_LINK, the fault bit, the status word of a lost group, zero power, cluster 0's
+       results against the model, a link that comes back without another error, and a checked run
+       afterwards.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
