@@ -330,10 +330,11 @@ package tj_pkg;
   typedef enum logic [2:0] {
     LCH_OPEN_ALL = 3'd0,  // clear, length check, MG_CAPTURE_ALL, count shifts from zero
     LCH_OPEN_NEW = 3'd1,  // clear, length check, MG_CAPTURE_NEW, count shifts from zero
-    LCH_OPEN     = 3'd2,  // clear, no capture, count shifts from zero
+    LCH_OPEN     = 3'd2,  // clear, length check, no capture, count shifts from zero
     LCH_UPDATE   = 3'd3,  // check the out-stream, MG_UPDATE if it passes, close
     LCH_CLOSE    = 3'd4,  // close without update
-    LCH_COMMIT   = 3'd5   // MG_COMMIT to every collar
+    LCH_COMMIT   = 3'd5,  // MG_COMMIT to every collar
+    LCH_OPEN_PACED = 3'd6  // clear, no capture, shifts must come exactly two cycles apart
   } link_chain_e;
 
   // downstream payloads

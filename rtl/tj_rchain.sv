@@ -53,6 +53,8 @@ module tj_rchain
   logic [MARKER_W-1:0] window_q;
   logic watch_q;  // out-stream bits below L must be zero
   logic clean_q;  // no 1 below L yet, or the length check passed
+  logic paced_q;  // LCH_OPEN_PACED load, every shift two cycles after the last
+  logic en_last_q;
   logic [COUNT_W-1:0] sent_q;  // length check shifts made
   logic [1:0] gap_q;
   link_chain_e cmd_q;
@@ -70,7 +72,7 @@ module tj_rchain
 
   assign expected = COUNT_W'(length_q) + COUNT_W'(MARKER_W);
   assign marker_found = count_q == expected && window_q == CHAIN_MARKER;
-  assign open_cmd = cmd_valid_i && !refuse_i && cmd_i inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN};
+  assign open_cmd = cmd_valid_i && !refuse_i && cmd_i inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_OPEN_PACED};
   assign probe_done = sent_q == expected;
 
   // SHIFTS
@@ -106,29 +108,40 @@ module tj_rchain
   end
 
   // Length check shifts are counted like link shifts, with the result kept in
-  // clean_q. A link shift in the cycle after another fails the load.
+  // clean_q. A link shift in the cycle after another fails the load, and so
+  // does a pause in a paced load, in which a collar whose enable is stuck at
+  // 1 could lose marker bits. After the check only a plain OPEN keeps the
+  // zero watch, because captured contents leave below L.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q  <= '0;
-      window_q <= '0;
-      watch_q  <= 1'b0;
-      clean_q  <= 1'b0;
-    end else if (open_cmd) begin
-      count_q  <= '0;
-      window_q <= '0;
-      watch_q  <= 1'b1;
-      clean_q  <= 1'b1;
-    end else if (state_q == RC_SETTLE) begin
-      count_q  <= '0;
-      window_q <= '0;
-      watch_q  <= 1'b0;
-      clean_q  <= clean_q && marker_found;
-    end else if (chain_en_q) begin
-      if (count_q != COUNT_MAX) begin
-        count_q <= count_q + COUNT_W'(1);
-      end
-      window_q <= {chain_so_i, window_q[MARKER_W-1:1]};
-      if ((watch_q && chain_so_i && count_q < COUNT_W'(length_q)) || out_valid_q) begin
+      count_q   <= '0;
+      window_q  <= '0;
+      watch_q   <= 1'b0;
+      clean_q   <= 1'b0;
+      paced_q   <= 1'b0;
+      en_last_q <= 1'b0;
+    end else begin
+      en_last_q <= chain_en_q;
+      if (open_cmd) begin
+        count_q  <= '0;
+        window_q <= '0;
+        watch_q  <= 1'b1;
+        clean_q  <= 1'b1;
+        paced_q  <= cmd_i == LCH_OPEN_PACED;
+      end else if (state_q == RC_SETTLE) begin
+        count_q  <= '0;
+        window_q <= '0;
+        watch_q  <= cmd_q == LCH_OPEN;
+        clean_q  <= clean_q && marker_found;
+      end else if (chain_en_q) begin
+        if (count_q != COUNT_MAX) begin
+          count_q <= count_q + COUNT_W'(1);
+        end
+        window_q <= {chain_so_i, window_q[MARKER_W-1:1]};
+        if ((watch_q && chain_so_i && count_q < COUNT_W'(length_q)) || out_valid_q) begin
+          clean_q <= 1'b0;
+        end
+      end else if (paced_q && !en_last_q && count_q != '0 && count_q < expected) begin
         clean_q <= 1'b0;
       end
     end
@@ -172,7 +185,7 @@ module tj_rchain
               answer_valid_q <= 1'b1;
             end else begin
               case (cmd_i)
-                LCH_OPEN_ALL, LCH_OPEN_NEW: begin
+                LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN: begin
                   open_q <= 1'b1;
                   length_q <= length_i;
                   mg_valid_q <= 1'b1;
@@ -180,7 +193,7 @@ module tj_rchain
                   gap_q <= 2'(MG_GAP);
                   state_q <= RC_CLEAR;
                 end
-                LCH_OPEN: begin
+                LCH_OPEN_PACED: begin
                   open_q <= 1'b1;
                   length_q <= length_i;
                   marker_ok_q <= 1'b1;
@@ -232,9 +245,11 @@ module tj_rchain
         // until the next OPEN, so the UPDATE cannot pass.
         RC_SETTLE: begin
           marker_ok_q <= clean_q && marker_found;
-          mg_valid_q <= 1'b1;
-          mg_op_q <= cmd_q == LCH_OPEN_ALL ? MG_CAPTURE_ALL : MG_CAPTURE_NEW;
-          gap_q <= 2'(MG_GAP);
+          if (cmd_q != LCH_OPEN) begin
+            mg_valid_q <= 1'b1;
+            mg_op_q <= cmd_q == LCH_OPEN_ALL ? MG_CAPTURE_ALL : MG_CAPTURE_NEW;
+          end
+          gap_q   <= 2'(MG_GAP);
           state_q <= RC_MG;
         end
 

@@ -648,7 +648,7 @@ module tj_regs
       end
 
       chain_check_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] &&
-          chain_cmd_q inside {CHAIN_OPEN_ALL, CHAIN_OPEN_NEW, CHAIN_UPDATE} && !chain_link_error[chain_sel_q];
+          chain_cmd_q inside {CHAIN_OPEN_ALL, CHAIN_OPEN_NEW, CHAIN_OPEN, CHAIN_UPDATE} && !chain_link_error[chain_sel_q];
       late_link_q <= state_q == ACC_CHAIN && chain_ack[chain_sel_q] && chain_link_error[chain_sel_q] ||
           state_q == ACC_RESULT && sched.result_ack && sched.result_refused;
 

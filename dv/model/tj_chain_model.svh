@@ -172,16 +172,17 @@ class tj_chain_model;
     return load_ok(out);
   endfunction
 
-  // OPEN kinds of the link (LCH_OPEN, LCH_OPEN_ALL, LCH_OPEN_NEW). The result is the marker_ok
-  // bit of the answer.
+  // OPEN kinds of the link (LCH_OPEN, LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED). The result is
+  // the marker_ok bit of the answer. Only OPEN_PACED skips the length check, and its pace is not
+  // modelled here.
   function bit open(link_chain_e command, repair_state_t states[$]);
     bit ok = 1;
-    if (command == LCH_OPEN) begin
+    if (command == LCH_OPEN_PACED) begin
       clear_shadow();
       return 1;
     end
     ok = length_check();
-    capture(states, command == LCH_OPEN_NEW);
+    if (command != LCH_OPEN) capture(states, command == LCH_OPEN_NEW);
     return ok;
   endfunction
 endclass

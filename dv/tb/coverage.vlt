@@ -23,7 +23,7 @@ coverage_off -file "*rtl/tj_fuse_write.sv" -lines 349-350  // default: begin ...
 coverage_off -file "*rtl/tj_group_seq.sv" -lines 640  // default: state_q <= ST_IDLE;
 coverage_off -file "*rtl/tj_hub_chain.sv" -lines 296  // default: state_q <= CE_IDLE;
 coverage_off -file "*rtl/tj_hub_link.sv" -lines 177  // default: state_q <= LS_DRAIN;
-coverage_off -file "*rtl/tj_rchain.sv" -lines 268  // default: state_q <= RC_IDLE;
+coverage_off -file "*rtl/tj_rchain.sv" -lines 283  // default: state_q <= RC_IDLE;
 coverage_off -file "*rtl/tj_regs.sv" -lines 510  // default: state_q <= ACC_IDLE;
 coverage_off -file "*rtl/tj_sched_time.sv" -lines 151  // default: state_q <= TIME_IDLE;
 coverage_off -file "*rtl/tj_tap.sv" -lines 91  // default: state_d = TEST_LOGIC_RESET;

@@ -147,7 +147,7 @@ module tb_cover_hub
   logic [7:0] ev_retries;
   logic [4:0][2:0] ev_repair_pair;  // [new rows][new columns] of a REPAIRED or REPAIRABLE result
   logic [4:0] ev_fault_reason;
-  logic [5:0] ev_chain_cmd;
+  logic [6:0] ev_chain_cmd;
   logic ev_chain_refused, ev_chain_marker_missing, ev_chain_marker_found;
   logic [4:0][2:0] ev_launch_spares;
   logic ev_launch_diag, ev_launch_spare_only, ev_launch_verify_only, ev_launch_waited, ev_power_full;
@@ -319,7 +319,7 @@ module tb_cover_hub
               sync_epoch[c] <= down[EPOCH_W-1:0];
               if (down[EPOCH_W-1:0] != 0) ev_sync_retry <= 1'b1;
             end
-            if (op == DN_CHAIN && down[2:0] <= 3'd5) ev_chain_cmd[down[2:0]] <= 1'b1;
+            if (op == DN_CHAIN && down[2:0] <= 3'd6) ev_chain_cmd[down[2:0]] <= 1'b1;
             if (op == DN_LAUNCH) begin
               launch_head[c] <= 1'b1;
               ev_launch_diag <= down[28];
@@ -563,6 +563,7 @@ module tb_cover_hub
   cov_chain_open_all: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_OPEN_ALL]);
   cov_chain_open_new: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_OPEN_NEW]);
   cov_chain_open: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_OPEN]);
+  cov_chain_open_paced: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_OPEN_PACED]);
   cov_chain_update: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_UPDATE]);
   cov_chain_close: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_CLOSE]);
   cov_chain_commit: cover property (@(posedge clk) armed && ev_chain_cmd[LCH_COMMIT]);

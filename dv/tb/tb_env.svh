@@ -402,7 +402,7 @@ class tb_env;
     encode_chain(cluster, load, in_stream);
     chain_command(cluster, open_command);
     check_waits($sformatf("chain open %0d", open_command),
-                N_MEMS + (open_command == 3'd2 ? 57 : 2 * length + 93) + 2 * round_trip(cluster), chain_waits);
+                N_MEMS + 2 * length + 93 + 2 * round_trip(cluster), chain_waits);
     apb.read(REG_CHAIN_CTRL, status);
     check(int'(status[27:16]) == length, $sformatf("cluster %0d chain length %0d, expected %0d", cluster,
                                                    status[27:16], length));

@@ -25,12 +25,18 @@ module tj_rchain_chk
   localparam int COUNT_W = CHAIN_LEN_W + 1;
 
   // INDEPENDENT SHIFT COUNT AND OUT-STREAM WINDOW
-  // Counts restart at every OPEN and again at the capture that ends a length
-  // check, so after a capture they see the link's shifts only.
+  // Counts restart at every OPEN and again where a length check ends (the
+  // capture, or the answer of a plain OPEN), so afterwards they see the
+  // link's shifts only.
   logic open_command;
   logic capture_sent;
+  logic check_end;
+  logic checking_q;  // the open is OPEN_ALL, OPEN_NEW or OPEN
   logic capturing_q;  // the open is OPEN_ALL or OPEN_NEW
-  logic captured_q;
+  logic checked_q;
+  logic paced_q;  // the open is OPEN_PACED
+  logic pace_ok_q;  // every shift up to L+16 came two cycles after the last
+  logic [1:0] en_past_q;
   logic cleared_q;
   logic probing;
   logic probing_q;
@@ -41,28 +47,34 @@ module tj_rchain_chk
   logic [COUNT_W-1:0] expected;
   logic stream_ok;
 
-  assign open_command = cmd_valid_i && !refuse_i && cmd_i inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN};
+  assign open_command = cmd_valid_i && !refuse_i &&
+      cmd_i inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_OPEN_PACED};
   assign capture_sent = mg_valid_o && mg_op_o inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
-  assign probing = capturing_q && !captured_q;
+  assign probing = checking_q && !checked_q;
+  assign check_end = capture_sent || (probing && answer_valid_o && !answer_o.refused && answer_o.cmd == LCH_OPEN);
   assign expected = COUNT_W'(length_q) + COUNT_W'(MARKER_W);
   assign stream_ok = !ones_q && last_out_q == CHAIN_MARKER && shifts_q == expected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      checking_q  <= 1'b0;
       capturing_q <= 1'b0;
-      captured_q  <= 1'b0;
+      checked_q   <= 1'b0;
+      paced_q     <= 1'b0;
       cleared_q   <= 1'b0;
       probe_ok_q  <= 1'b0;
       probing_q   <= 1'b0;
     end else begin
       probing_q <= probing && chain_en_o;
       if (open_command) begin
-        capturing_q <= cmd_i != LCH_OPEN;
-        captured_q  <= 1'b0;
+        checking_q  <= cmd_i != LCH_OPEN_PACED;
+        capturing_q <= cmd_i inside {LCH_OPEN_ALL, LCH_OPEN_NEW};
+        checked_q   <= 1'b0;
+        paced_q     <= cmd_i == LCH_OPEN_PACED;
         cleared_q   <= 1'b0;
       end else begin
-        if (capture_sent) begin
-          captured_q <= 1'b1;
+        if (check_end) begin
+          checked_q  <= 1'b1;
           probe_ok_q <= stream_ok;
         end
         if (mg_valid_o && mg_op_o == MG_CLEAR_SHADOW) begin
@@ -70,13 +82,28 @@ module tj_rchain_chk
         end
       end
       if (close_i) begin
-        capturing_q <= 1'b0;
+        checking_q <= 1'b0;
+      end
+    end
+  end
+
+  // Pace of an OPEN_PACED load, taken from the enable alone
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      en_past_q <= '0;
+      pace_ok_q <= 1'b0;
+    end else begin
+      en_past_q <= {en_past_q[0], chain_en_o};
+      if (open_command) begin
+        pace_ok_q <= 1'b1;
+      end else if (chain_en_o && shifts_q != '0 && shifts_q < expected && !en_past_q[1]) begin
+        pace_ok_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || open_command || capture_sent) begin
+    if (!rst_n || open_command || check_end) begin
       shifts_q   <= '0;
       last_out_q <= '0;
       ones_q     <= 1'b0;
@@ -92,27 +119,33 @@ module tj_rchain_chk
   end
 
   // UPDATE RULE
-  // After a plain OPEN the whole out-stream is checked: L zeros, then the
-  // marker, after exactly L+16 shifts. After a capture the length check stands
-  // in for the zeros, and the link's stream must bring the marker out after
-  // exactly L+16 shifts.
+  // The link's stream must bring the marker out after exactly L+16 shifts.
+  // Without a capture the L bits before it must be zeros. After a length
+  // check its result must have passed, and an OPEN_PACED load must have kept
+  // its pace. These are the two ways a collar whose enable is stuck at 1 is
+  // caught, so no load escapes both.
   update_checked :
   assert property (@(posedge clk) disable iff (!rst_n) mg_valid_o && mg_op_o == MG_UPDATE |->
-      last_out_q == CHAIN_MARKER && shifts_q == expected && (captured_q ? probe_ok_q : !ones_q));
+      last_out_q == CHAIN_MARKER && shifts_q == expected && (capturing_q || !ones_q) &&
+      (paced_q ? pace_ok_q : checked_q && probe_ok_q));
 
   update_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       answer_valid_o && answer_o.cmd == LCH_UPDATE && !answer_o.refused && answer_o.marker_ok |->
-      !captured_q || probe_ok_q);
+      paced_q ? pace_ok_q : checked_q && probe_ok_q);
 
   // LENGTH CHECK
-  // Every OPEN clears the shadows before its answer. A capturing OPEN shifts
-  // the marker and then zeros, L+16 bits in all, before its capture, and its
-  // answer carries the result.
+  // Every OPEN clears the shadows before its answer. Every OPEN but
+  // OPEN_PACED shifts the marker and then zeros, L+16 bits in all, exactly two
+  // cycles apart, and its answer carries the result.
   open_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      answer_valid_o && !answer_o.refused && answer_o.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN} |->
-      cleared_q);
+      answer_valid_o && !answer_o.refused &&
+      answer_o.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_OPEN_PACED} |-> cleared_q);
+
+  probe_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probing && chain_en_o && shifts_q != '0 |-> en_past_q[1]);
 
   probe_stream :
   assert property (@(posedge clk) disable iff (!rst_n) probing && chain_en_o |->
@@ -122,23 +155,28 @@ module tj_rchain_chk
   assert property (@(posedge clk) disable iff (!rst_n) probing && chain_en_o |-> cleared_q);
 
   probe_length :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_sent |-> shifts_q == expected && cleared_q);
+  assert property (@(posedge clk) disable iff (!rst_n) check_end |-> shifts_q == expected && cleared_q);
 
   open_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
       answer_valid_o && !answer_o.refused && answer_o.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW} |->
-      captured_q && answer_o.marker_ok == probe_ok_q);
+      checked_q && answer_o.marker_ok == probe_ok_q);
 
   plain_open_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      answer_valid_o && !answer_o.refused && answer_o.cmd == LCH_OPEN |-> answer_o.marker_ok);
+      answer_valid_o && !answer_o.refused && answer_o.cmd == LCH_OPEN |-> probing && answer_o.marker_ok == stream_ok);
+
+  paced_open_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid_o && !answer_o.refused && answer_o.cmd == LCH_OPEN_PACED |-> answer_o.marker_ok);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mg_valid_o |-> mg_op_o inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW, MG_UPDATE, MG_COMMIT, MG_CLEAR_SHADOW});
 
   // Every link shift that leaves the chain goes upstream in the next cycle,
-  // and a length check shift never does.
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o == ($past(chain_en_o) && !probing_q));
+  // and a length check shift never does. The registered enable is used
+  // because a reset in the middle of a length check clears both.
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o == (en_past_q[0] && !probing_q));
   assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> out_data_o == $past(chain_so_i));
 
   // No shift meets a management command on its way to the collars.
