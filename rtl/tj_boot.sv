@@ -44,6 +44,7 @@ module tj_boot
   logic [N_CLUSTERS-1:0] shift_data;
   logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len;
   logic [N_CLUSTERS-1:0] out_unused;  // the clusters check their own markers
+  logic [N_CLUSTERS-1:0] paced;  // opened with LCH_OPEN_PACED
   link_chain_e command;
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_chain
@@ -53,7 +54,7 @@ module tj_boot
     assign cmd_refused[c] = chain[c].cmd_refused;
     assign cmd_marker_ok[c] = chain[c].cmd_marker_ok;
     assign chain[c].cmd_req = cmd_req[c];
-    assign chain[c].cmd = cmd_req[c] ? command : LCH_OPEN_ALL;
+    assign chain[c].cmd = !cmd_req[c] ? LCH_OPEN_ALL : command == LCH_OPEN && paced[c] ? LCH_OPEN_PACED : command;
     assign chain[c].cmd_length = cmd_req[c] && command == LCH_OPEN ? chain_len[c] : '0;
     assign chain[c].release_req = release_req[c];
     assign chain[c].shift = shift[c] && link_ready[c];
@@ -131,6 +132,8 @@ module tj_boot
 
   // SLOT BUFFERS AND SHIFT
   logic len_ready;
+  logic even;
+  logic restart;
   logic go;
   logic [N_CLUSTERS-1:0] open_q;
   logic applied;
@@ -146,6 +149,8 @@ module tj_boot
       .type_table_i(type_table_i),
       .len_ready_o (len_ready),
       .chain_len_o (chain_len),
+      .even_o      (even),
+      .restart_i   (restart),
       .rec_valid_i (rec_valid),
       .rec_i       (rec),
       .rec_slot_i  (rec_slot),
@@ -161,23 +166,34 @@ module tj_boot
   );
 
   // SEQUENCE
+  // Chains whose slots all shift in lockstep without idling are opened with
+  // LCH_OPEN_PACED, which skips the length check, and the others with
+  // LCH_OPEN. A paced chain whose update fails is loaded a second time after
+  // LCH_OPEN and its length check, so a load that had to wait for records
+  // costs time and never a chain error. A real fault fails both loads.
   logic [N_CLUSTERS-1:0] sent_q;  // command of this phase issued
   logic [N_CLUSTERS-1:0] answered_q;
   logic [N_CLUSTERS-1:0] chain_err_q;
+  logic [N_CLUSTERS-1:0] reload_q;  // paced update failed
+  logic retry_q;  // second load running
   logic [APPLIED_W-1:0] applied_q;
   logic err_valid_q;
   error_e err_code_q;
   logic commanding;
   logic all_answered;
+  logic finishing;
 
   assign commanding = state_q inside {BT_CHECK, BT_STREAM, BT_UPDATE};
   assign command = state_q == BT_UPDATE ? LCH_UPDATE : LCH_OPEN;
+  assign paced = even && !retry_q ? '1 : '0;
   assign cmd_req = commanding ? ~sent_q & ~cmd_busy : '0;
   assign all_answered = &(answered_q | (cmd_ack & sent_q));
   assign go = state_q == BT_STREAM && &answered_q;
   assign check_start = state_q == BT_LINK && &link_ready && len_ready;
   assign stream_start = state_q == BT_CHECK && check_done;
-  assign release_req = state_q == BT_RELEASE ? ~chain_err_q : '0;
+  assign finishing = state_q == BT_RELEASE && (retry_q || reload_q == '0);
+  assign restart = state_q == BT_RELEASE && !finishing;
+  assign release_req = finishing ? ~chain_err_q : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,6 +202,8 @@ module tj_boot
       answered_q <= '0;
       open_q <= '0;
       chain_err_q <= '0;
+      reload_q <= '0;
+      retry_q <= 1'b0;
       applied_q <= '0;
       err_valid_q <= 1'b0;
       err_code_q <= ERR_NONE;
@@ -195,7 +213,9 @@ module tj_boot
       for (int c = 0; c < N_CLUSTERS; c++) begin
         if (sent_q[c] && cmd_ack[c]) begin
           answered_q[c] <= 1'b1;
-          if (cmd_refused[c] || (state_q == BT_UPDATE && !cmd_marker_ok[c])) begin
+          if (state_q == BT_UPDATE && paced[c] && !cmd_refused[c] && !cmd_marker_ok[c]) begin
+            reload_q[c] <= 1'b1;
+          end else if (cmd_refused[c] || (state_q == BT_UPDATE && !cmd_marker_ok[c])) begin
             chain_err_q[c] <= 1'b1;
           end
           if (state_q != BT_UPDATE && !cmd_refused[c]) begin
@@ -208,7 +228,7 @@ module tj_boot
           open_q[c] <= 1'b0;
         end
       end
-      if (applied) begin
+      if (applied && !retry_q) begin
         applied_q <= applied_q + 1'b1;
       end
       if (bad_pulse) begin
@@ -231,8 +251,8 @@ module tj_boot
 
         BT_STREAM: begin
           if (shifted) begin
-            sent_q <= '0;
-            answered_q <= '0;
+            sent_q <= retry_q ? ~reload_q : '0;
+            answered_q <= retry_q ? ~reload_q : '0;
             open_q <= '0;
             state_q <= BT_UPDATE;
           end
@@ -244,12 +264,20 @@ module tj_boot
           end
         end
 
+        // Only the paced chains that failed take part in the second load.
         BT_RELEASE: begin
-          if (chain_err_q != '0) begin
-            err_valid_q <= 1'b1;
-            err_code_q  <= ERR_CHAIN;
+          if (restart) begin
+            retry_q <= 1'b1;
+            sent_q <= ~reload_q;
+            answered_q <= ~reload_q;
+            state_q <= BT_CHECK;
+          end else begin
+            if (chain_err_q != '0) begin
+              err_valid_q <= 1'b1;
+              err_code_q  <= ERR_CHAIN;
+            end
+            state_q <= BT_DONE;
           end
-          state_q <= BT_DONE;
         end
 
         default: ;

@@ -13,6 +13,8 @@ module tj_boot_slots
     // chain lengths for the open
     output logic len_ready_o,
     output logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len_o,
+    output logic even_o,  // every slot as long in every cluster
+    input logic restart_i,  // second load from slot 0
     // merged records
     input logic rec_valid_i,
     input fuse_record_t rec_i,
@@ -34,6 +36,8 @@ module tj_boot_slots
   localparam int ARITH_W = 9;  // room for positions of an invalid type entry
   localparam int ENTRY_W = 5;
   localparam int CL_SEL_W = N_CLUSTERS > 1 ? $clog2(N_CLUSTERS) : 1;
+  localparam int HOLD = 4;  // records set aside while their field is covered
+  localparam int HOLD_W = $clog2(HOLD);
   localparam logic [SEG_POS_W-1:0] SEG_TOP = SEG_POS_W'(SEG_MAX - 1);
 
   if (N_CLUSTERS < 1 || N_CLUSTERS > MAX_CLUSTERS) begin : g_bad_clusters
@@ -85,18 +89,25 @@ module tj_boot_slots
   // One memory per cycle in every cluster. Step 0 waits for the type lengths.
   logic [SLOT_W-1:0] len_step_q;
   logic len_ready_q;
+  logic uneven_q;
   logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] len_sum_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       len_step_q  <= '0;
       len_ready_q <= 1'b0;
+      uneven_q    <= 1'b0;
       len_sum_q   <= '0;
     end else if (!len_ready_q) begin
       len_step_q <= len_step_q + 1'b1;
       if (len_step_q != '0) begin
         for (int c = 0; c < N_CLUSTERS; c++) begin
-          len_sum_q[c] <= len_sum_q[c] + CHAIN_LEN_W'(type_len_q[type_of(c, MEM_IDX_W'(len_step_q - 1'b1))]);
+          logic [SEG_LEN_W-1:0] segment;
+          segment = type_len_q[type_of(c, MEM_IDX_W'(len_step_q-1'b1))];
+          len_sum_q[c] <= len_sum_q[c] + CHAIN_LEN_W'(segment);
+          if (segment != type_len_q[type_of(0, MEM_IDX_W'(len_step_q-1'b1))]) begin
+            uneven_q <= 1'b1;
+          end
         end
       end
       if (int'(len_step_q) == N_MEMS) begin
@@ -107,6 +118,7 @@ module tj_boot_slots
 
   assign len_ready_o = len_ready_q;
   assign chain_len_o = len_sum_q;
+  assign even_o = !uneven_q;
 
   // FILL SLOT
   // Records are applied to the slot after the one being shifted.
@@ -119,7 +131,7 @@ module tj_boot_slots
   assign filling = int'(fill_q) < N_MEMS;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart_i) begin
       fill_q <= '0;
       fill_mem_q <= MEM_IDX_W'(N_MEMS - 1);
       for (int c = 0; c < N_CLUSTERS; c++) begin
@@ -171,6 +183,7 @@ module tj_boot_slots
   logic sel_move;
   logic dec_move;
   logic put_apply;
+  logic put_hold;
   logic [ARITH_W-1:0] position;
   logic [ARITH_W-1:0] width;
   logic [ARITH_W-1:0] top;
@@ -183,7 +196,7 @@ module tj_boot_slots
   assign rec_cluster = present ? CL_SEL_W'(rec_i.cluster) : '0;
 
   assign put_apply = put_valid_q && put_rem_q <= put_limit_q;
-  assign dec_move = dec_valid_q && (!put_valid_q || put_apply);
+  assign dec_move = dec_valid_q && (!put_valid_q || put_apply || put_hold);
   assign sel_move = sel_valid_q && (!dec_valid_q || dec_move);
   assign rec_take_o = rec_valid_i && (rec_slot_i < fill_q || (rec_slot_i == fill_q && filling
       && (!sel_valid_q || sel_move)));
@@ -226,7 +239,7 @@ module tj_boot_slots
   assign dec_rem  = less_one(rem_q[dec_cluster_q]);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart_i) begin
       sel_valid_q <= 1'b0;
       sel_cluster_q <= '0;
       sel_col_q <= 1'b0;
@@ -277,7 +290,7 @@ module tj_boot_slots
         put_limit_q <= dec_limit_q;
         put_field_q <= dec_field_q;
         put_mask_q <= dec_mask_q;
-      end else if (put_apply) begin
+      end else if (put_apply || put_hold) begin
         put_valid_q <= 1'b0;
       end else if (put_valid_q && put_rem_q != '0 && !step_q) begin
         put_rem_q <= put_rem_q - 1'b1;
@@ -286,9 +299,77 @@ module tj_boot_slots
     end
   end
 
-  assign applied_o = put_apply;
+  assign applied_o = put_apply || put_hold;
+
+  // HELD RECORDS
+  // A record that must wait for the slot being shifted to clear its field
+  // moves here, so the records behind it, which are mostly for other
+  // clusters, are not held up and no slot has to wait. A held record is
+  // written at the latest in the cycle its slot begins, when no bit of the
+  // previous slot is left. A newer record for the same spare replaces it.
+  logic [HOLD-1:0] hold_valid_q;
+  logic [HOLD-1:0][CL_SEL_W-1:0] hold_cluster_q;
+  logic [HOLD-1:0][SEG_POS_W-1:0] hold_at_q;
+  logic [HOLD-1:0][SEG_POS_W-1:0] hold_rem_q;
+  logic [HOLD-1:0][SEG_POS_W-1:0] hold_limit_q;
+  logic [HOLD-1:0][FIELD_W-1:0] hold_field_q;
+  logic [HOLD-1:0][FIELD_W-1:0] hold_mask_q;
+  logic [HOLD-1:0] hold_apply;
+  logic [HOLD_W-1:0] hold_free;
+  logic hold_any_free;
+
+  always_comb begin
+    hold_free = '0;
+    hold_any_free = 1'b0;
+    for (int h = HOLD - 1; h >= 0; h--) begin
+      if (!hold_valid_q[h]) begin
+        hold_free = HOLD_W'(h);
+        hold_any_free = 1'b1;
+      end
+    end
+    for (int h = 0; h < HOLD; h++) begin
+      hold_apply[h] = hold_valid_q[h] && hold_rem_q[h] <= hold_limit_q[h];
+    end
+  end
+
+  assign put_hold = put_valid_q && !put_apply && hold_any_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart_i) begin
+      hold_valid_q <= '0;
+      hold_cluster_q <= '0;
+      hold_at_q <= '0;
+      hold_rem_q <= '0;
+      hold_limit_q <= '0;
+      hold_field_q <= '0;
+      hold_mask_q <= '0;
+    end else begin
+      for (int h = 0; h < HOLD; h++) begin
+        if (hold_apply[h]) begin
+          hold_valid_q[h] <= 1'b0;
+        end else if (hold_valid_q[h] && hold_rem_q[h] != '0 && !step_q) begin
+          hold_rem_q[h] <= hold_rem_q[h] - 1'b1;
+          hold_at_q[h]  <= hold_at_q[h] - 1'b1;
+        end
+        if (put_hold && hold_valid_q[h] && hold_cluster_q[h] == put_cluster_q && hold_at_q[h] == put_at_q) begin
+          hold_valid_q[h] <= 1'b0;
+        end
+      end
+      if (put_hold) begin
+        hold_valid_q[hold_free] <= 1'b1;
+        hold_cluster_q[hold_free] <= put_cluster_q;
+        hold_at_q[hold_free] <= !step_q && put_rem_q != '0 ? put_at_q - 1'b1 : put_at_q;
+        hold_rem_q[hold_free] <= !step_q && put_rem_q != '0 ? put_rem_q - 1'b1 : put_rem_q;
+        hold_limit_q[hold_free] <= put_limit_q;
+        hold_field_q[hold_free] <= put_field_q;
+        hold_mask_q[hold_free] <= put_mask_q;
+      end
+    end
+  end
 
   // SLOT SEQUENCE
+  // The marker waits until slot 0 is in place, so a paced chain does not
+  // pause between the marker and slot 0 while the first records are read.
   logic marker_started_q;
   logic [MARK_CNT_W-1:0] marker_q;  // marker bits left
   logic prior_done;
@@ -308,10 +389,10 @@ module tj_boot_slots
   assign slot_begin = go_i && filling && prior_done && fill_complete && step_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart_i) begin
       marker_started_q <= 1'b0;
       marker_q <= '0;
-    end else if (go_i && !marker_started_q) begin
+    end else if (go_i && !marker_started_q && fill_complete) begin
       marker_started_q <= 1'b1;
       marker_q <= MARK_CNT_W'(MARKER_W);
     end else if (marker_q != '0 && step_q) begin
@@ -320,20 +401,34 @@ module tj_boot_slots
   end
 
   // SLOT BUFFERS
+  // Held records are written first, so the put stage, which holds the newest
+  // record, wins on a shared field.
   logic [SEG_MAX-1:0] write_field;
   logic [SEG_MAX-1:0] write_mask;
+  logic [HOLD-1:0][SEG_MAX-1:0] hold_field;
+  logic [HOLD-1:0][SEG_MAX-1:0] hold_mask;
 
   assign write_field = SEG_MAX'(put_field_q) << put_at_q;
   assign write_mask  = SEG_MAX'(put_mask_q) << put_at_q;
 
+  for (genvar h = 0; h < HOLD; h++) begin : g_hold_write
+    assign hold_field[h] = SEG_MAX'(hold_field_q[h]) << hold_at_q[h];
+    assign hold_mask[h]  = SEG_MAX'(hold_mask_q[h]) << hold_at_q[h];
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart_i) begin
       rem_q <= '0;
       buffer_q <= '0;
     end else begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
         logic [SEG_MAX-1:0] next;
         next = step_q && rem_q[c] != '0 ? buffer_q[c] >> 1 : buffer_q[c];
+        for (int h = 0; h < HOLD; h++) begin
+          if (hold_apply[h] && hold_cluster_q[h] == CL_SEL_W'(c)) begin
+            next = (next & ~hold_mask[h]) | hold_field[h];
+          end
+        end
         if (put_apply && put_cluster_q == CL_SEL_W'(c)) begin
           next = (next & ~write_mask) | write_field;
         end
@@ -355,7 +450,7 @@ module tj_boot_slots
   assign marker_bit = CHAIN_MARKER[4'(MARKER_W-int'(marker_q))];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart_i) begin
       shift_q <= '0;
       shift_data_q <= '0;
     end else begin

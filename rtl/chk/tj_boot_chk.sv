@@ -12,6 +12,7 @@ module tj_boot_chk
     input logic                         busy_o,
     input logic                         done_o,
     input link_chain_e                  command,
+    input logic        [N_CLUSTERS-1:0] paced,
     input logic        [N_CLUSTERS-1:0] link_ready,
     input logic        [N_CLUSTERS-1:0] cmd_req,
     input logic        [N_CLUSTERS-1:0] cmd_busy,
@@ -30,6 +31,7 @@ module tj_boot_chk
   logic [N_CLUSTERS-1:0] asked_q;
   logic [N_CLUSTERS-1:0] open_q;
   logic [N_CLUSTERS-1:0] found_q;
+  logic [N_CLUSTERS-1:0] failed_q;  // an update answered without the marker
   link_chain_e asked_cmd_q;
 
   always_ff @(posedge clk) begin
@@ -38,6 +40,7 @@ module tj_boot_chk
       asked_q <= '0;
       open_q <= '0;
       found_q <= '0;
+      failed_q <= '0;
       asked_cmd_q <= LCH_OPEN_ALL;
     end else begin
       if (fuse_req) begin
@@ -63,9 +66,33 @@ module tj_boot_chk
           if (asked_cmd_q == LCH_UPDATE && cmd_marker_ok[c] && !cmd_refused[c]) begin
             found_q[c] <= 1'b1;
           end
+          if (asked_cmd_q == LCH_UPDATE && !cmd_marker_ok[c] && !cmd_refused[c]) begin
+            failed_q[c] <= 1'b1;
+          end
         end
       end
     end
+  end
+
+  // MARKER FIRST
+  // The stuck enable guarantee of every OPEN needs the marker as the first 16
+  // bits of the load.
+  logic [N_CLUSTERS-1:0][$clog2(MARKER_W+1)-1:0] marker_at_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (!rst_n || cmd_req[c]) begin
+        marker_at_q[c] <= '0;
+      end else if (shift[c] && int'(marker_at_q[c]) < MARKER_W) begin
+        marker_at_q[c] <= marker_at_q[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_marker
+    a_marker_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shift[c] && int'(marker_at_q[c]) < MARKER_W |-> shift_data[c] == CHAIN_MARKER[marker_at_q[c][3:0]]);
   end
 
   // FUSE READS
@@ -85,6 +112,12 @@ module tj_boot_chk
 
   a_command_kind :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_req != '0 |-> command inside {LCH_OPEN, LCH_UPDATE});
+
+  // A chain that failed a paced load is loaded again only after a length
+  // check, because a pause of the paced load may have hidden a stuck enable.
+  a_reload_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command == LCH_OPEN |-> (cmd_req & paced & failed_q) == '0);
 
   a_release_found :
   assert property (@(posedge clk) disable iff (!rst_n) (release_req & ~found_q) == '0);
@@ -108,6 +141,7 @@ bind tj_boot tj_boot_chk #(
     .busy_o       (busy_o),
     .done_o       (done_o),
     .command      (command),
+    .paced        (paced),
     .link_ready   (link_ready),
     .cmd_req      (cmd_req),
     .cmd_busy     (cmd_busy),

@@ -155,6 +155,12 @@ module tb_boot_bench
   bit chain_q[N_CLUSTERS][$];
   bit updated[N_CLUSTERS];
   bit marker_ok[N_CLUSTERS];
+  bit paced[N_CLUSTERS];  // opened with LCH_OPEN_PACED
+  bit pace_ok[N_CLUSTERS];  // every shift up to L+16 two cycles after the last
+  bit check_ok[N_CLUSTERS];  // length check of LCH_OPEN, or none
+  int last_shift_at[N_CLUSTERS];
+  int opens[N_CLUSTERS];
+  int now;
   int releases[N_CLUSTERS];
   int expected_len[N_CLUSTERS];
   int slot_end[N_CLUSTERS][MAX_MEMS];  // shift count at the end of each slot, marker included
@@ -180,6 +186,7 @@ module tb_boot_bench
     cmd_ack <= '0;
     cmd_refused <= '0;
     cmd_marker_ok <= '0;
+    now++;
     if (!rst_n) begin
       for (int c = 0; c < clusters; c++) begin
         ready_wait[c] <= ready_delay[c];
@@ -216,6 +223,9 @@ module tb_boot_bench
           if (broken[c]) out = 1'b0;
           chain_q[c].push_back(shift_data[c]);
           last_out[c] = {out, last_out[c][15:1]};
+          if (paced[c] && shifts[c] != 0 && shifts[c] < open_len[c] + MARKER_W && now - last_shift_at[c] != 2)
+            pace_ok[c] = 1'b0;
+          last_shift_at[c] = now;
           shifts[c]++;
         end
 
@@ -242,14 +252,20 @@ module tb_boot_bench
           if (cmd_busy[c]) fail($sformatf("cluster %0d: command while busy", c));
           if (!link_ready[c] && !lost[c])
             fail($sformatf("cluster %0d: command before the link was ready", c));
-          if (cmd[c] == LCH_OPEN && int'(cmd_length[c]) != expected_len[c])
+          if (cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED} && int'(cmd_length[c]) != expected_len[c])
             fail($sformatf(
                  "cluster %0d: OPEN length %0d, expected %0d", c, cmd_length[c], expected_len[c]));
-          if (!(cmd[c] inside {LCH_OPEN, LCH_UPDATE}))
+          if (!(cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED, LCH_UPDATE}))
             fail($sformatf("cluster %0d: command %0d", c, cmd[c]));
           cmd_q[c] <= cmd[c];
-          if (cmd[c] == LCH_OPEN) open_len[c] <= int'(cmd_length[c]);
-          cmd_wait[c] <= link_ready[c] ? round_trip[c] : 1;
+          if (cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED}) begin
+            open_len[c] <= int'(cmd_length[c]);
+            opens[c]++;
+          end
+          // The length check of LCH_OPEN shifts the chain every other cycle
+          // before the answer.
+          cmd_wait[c] <= !link_ready[c] ? 1 :
+              round_trip[c] + (cmd[c] == LCH_OPEN ? 2 * (int'(cmd_length[c]) + MARKER_W) + 6 : 0);
           cmd_busy[c] <= 1'b1;
         end else if (cmd_wait[c] == 1) begin
           cmd_wait[c] <= 0;
@@ -257,20 +273,25 @@ module tb_boot_bench
           cmd_ack[c]  <= 1'b1;
           if (!link_ready[c]) begin
             cmd_refused[c] <= 1'b1;
-          end else if (cmd_q[c] == LCH_OPEN) begin
+          end else if (cmd_q[c] inside {LCH_OPEN, LCH_OPEN_PACED}) begin
             chain_open[c] = 1'b1;
             shifts[c] = 0;
+            paced[c] = cmd_q[c] == LCH_OPEN_PACED;
+            pace_ok[c] = 1'b1;
+            check_ok[c] = paced[c] || (!broken[c] && phys_len[c] == open_len[c]);
+            cmd_marker_ok[c] <= check_ok[c];
           end else if (!chain_open[c]) begin
             cmd_refused[c] <= 1'b1;
           end else begin
             chain_open[c] = 1'b0;
-            if (shifts[c] == open_len[c] + MARKER_W && last_out[c] == CHAIN_MARKER) begin
+            if (shifts[c] == open_len[c] + MARKER_W && last_out[c] == CHAIN_MARKER && check_ok[c] &&
+                pace_ok[c]) begin
               cmd_marker_ok[c] <= 1'b1;
               marker_ok[c] = 1'b1;
               updated[c]   = 1'b1;
             end else if (!broken[c] && phys_len[c] == expected_len[c]) begin
-              $display("%s cluster %0d: %0d shifts for length %0d, last 16 out 0x%04h", LABEL, c,
-                       shifts[c], open_len[c], last_out[c]);
+              $display("%s cluster %0d: %0d shifts for length %0d, last 16 out 0x%04h, pace %0s", LABEL,
+                       c, shifts[c], open_len[c], last_out[c], pace_ok[c] ? "kept" : "broken");
             end
           end
         end else if (cmd_wait[c] != 0) begin
@@ -460,6 +481,7 @@ module tb_boot_bench
       if (phys_len[c] == 0) phys_len[c] = expected_len[c];
       lost[c] = 1'b0;
       releases[c] = 0;
+      opens[c] = 0;
       cluster_reset(c);
     end
     crc_errors   = 0;
@@ -583,6 +605,7 @@ module tb_boot_bench
   // TESTS
   // Each test only prepares a case, and one loop runs and checks them all.
   int victim;
+  int reloads;  // healthy chains loaded a second time
   int budget_cycles = 6000;
 
   function automatic void setup_random(int n);
@@ -679,6 +702,23 @@ module tb_boot_bench
     foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
   endfunction
 
+  // Every slot as long in every cluster, so every chain is opened paced. A
+  // stalling fuse array makes slots wait, so paced loads fail and are loaded
+  // again after a length check, and a faulty chain fails both loads.
+  function automatic void setup_paced(int n);
+    layout.widest_types();
+    random_links();
+    fuse_latency = $urandom_range(4, 7);
+    fuse_stall_pct = n % 2 == 0 ? 0 : $urandom_range(20, 60);
+    reset_at = -1;
+    random_plan(60, 1'b0);
+    if (n % 3 == 2) begin
+      victim = $urandom_range(0, N_CLUSTERS - 1);
+      if (n % 2 == 0) broken[victim] = 1'b1;
+      else phys_len[victim] = layout.chain_len(victim) + 1;
+    end
+  endfunction
+
   // Many records on few memories, so the fuse reads outweigh the shifts.
   function automatic void setup_dense();
     layout.widest_types();
@@ -700,6 +740,7 @@ module tb_boot_bench
     checks = 0;
     runs = 0;
     worst_cycles = 0;
+    reloads = 0;
     rst_n = 1'b0;
     layout = new(N_CLUSTERS, N_MEMS, TYPE_MAP);
     image = new();
@@ -716,6 +757,7 @@ module tb_boot_bench
       "full:random", "full:reset": cases = cases / 10 + 1;
       "small:edges", "tiny:edges": cases = 4;
       "small:dense": cases = 1;
+      "small:paced", "tiny:paced": cases = 12;
       "full:budget": cases = 1;
       default: cases = 0;
     endcase
@@ -731,12 +773,18 @@ module tb_boot_bench
         "reset":  setup_reset();
         "edges":  setup_edges(n);
         "dense":  setup_dense();
+        "paced": begin
+          setup_paced(n);
+          if (n % 3 == 2) faulty[victim] = 1'b1;
+        end
         default:  setup_budget();
       endcase
       build_expectation();
       run_boot();
       check_boot(faulty);
       if (name == "faults" && n % 4 == 3) check(lost[victim], "cluster reset did not happen");
+      if (name == "paced")
+        for (int c = 0; c < clusters; c++) if (opens[c] > 1 && !faulty[c]) reloads++;
       if (name == "dense") begin
         $display(
             "%s dense: %0d records in %0d passes, %0d fuse reads, %0d shift cycles, repair-done after %0d cycles",
@@ -756,7 +804,15 @@ module tb_boot_bench
         $display(
             "%s budget: first shift in cycle %0d, last in cycle %0d (%0d cycles spent in shifting)",
             LABEL, first_shift, last_shift, last_shift - first_shift + 1);
+        for (int c = 0; c < clusters; c++)
+          check(opens[c] == 1, $sformatf("cluster %0d opened %0d times, the paced load was not kept", c,
+                                         opens[c]));
       end
+    end
+
+    if (name == "paced" && runs != 0) begin
+      check(reloads != 0, "no paced load had to be repeated, so the second load went untried");
+      $display("%s paced: %0d healthy chains loaded a second time", LABEL, reloads);
     end
 
     if (runs != 0)
