@@ -261,13 +261,16 @@ module fv_chain
   logic marker_first_q;  // the first 16 bits into the chain were the marker
   logic link_en_q;  // a link shift in the last cycle
   logic rushed_q;  // a shift right after a link shift since the OPEN
+  logic paced_q;  // the open is OPEN_PACED
+  logic en_past_q;
+  logic paused_q;  // two idle cycles between shifts of an OPEN_PACED load
   logic open_cmd;
   logic capture_sent;
   logic probing;
   logic [COUNT_W-1:0] expected;
   logic stream_ok;
 
-  assign open_cmd = cmd_valid && !refuse && cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN};
+  assign open_cmd = cmd_valid && !refuse && cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED};
   assign capture_sent = mg_valid && mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
   assign probing = capturing_q && !captured_q;
   assign expected = COUNT_W'(open_length_q) + COUNT_W'(MARKER_W);
@@ -277,12 +280,22 @@ module fv_chain
     if (!rst_n) begin
       link_en_q <= 1'b0;
       rushed_q  <= 1'b0;
+      paced_q   <= 1'b0;
+      en_past_q <= 1'b0;
+      paused_q  <= 1'b0;
     end else begin
       link_en_q <= chain_en && !probing;
+      en_past_q <= chain_en;
       if (open_cmd) begin
         rushed_q <= 1'b0;
       end else if (chain_en && link_en_q) begin
         rushed_q <= 1'b1;
+      end
+      if (open_cmd) begin
+        paced_q  <= cmd == LCH_OPEN_PACED;
+        paused_q <= 1'b0;
+      end else if (paced_q && !chain_en && !en_past_q && count_q != '0 && count_q < expected) begin
+        paused_q <= 1'b1;
       end
     end
   end
@@ -301,7 +314,7 @@ module fv_chain
       if (open_cmd) begin
         open_length_q <= length;
         open_q <= 1'b1;
-        capturing_q <= cmd != LCH_OPEN;
+        capturing_q <= cmd != LCH_OPEN_PACED;
         captured_q <= 1'b0;
         cleared_q <= 1'b0;
         wiped_q <= 1'b0;
@@ -350,7 +363,7 @@ module fv_chain
   logic open_answer;
   logic length_right;
 
-  assign update_rule = window_q == CHAIN_MARKER && count_q == expected && !rushed_q &&
+  assign update_rule = window_q == CHAIN_MARKER && count_q == expected && !rushed_q && !paused_q &&
       (captured_q ? probe_ok_q : !ones_q);
   assign update_answer = answer_valid && answer.cmd == LCH_UPDATE;
   assign open_answer = answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW};
@@ -384,7 +397,6 @@ module fv_chain
   logic [1:0] fault_at_q;
   logic fault_value_q;
   logic fault_enable_q;
-  logic taken_past_q;  // the controller took a link shift
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
@@ -398,7 +410,6 @@ module fv_chain
     fault_at_q <= fault_at;
     fault_value_q <= fault_value;
     fault_enable_q <= fault_enable;
-    taken_past_q <= rst_n && shift && idle && !cmd_valid;
   end
 
   // ENVIRONMENT
@@ -407,11 +418,15 @@ module fv_chain
   // until the hub has seen its UP_READY, so no command or shift follows in
   // the next three cycles. A stuck wire or enable changes only during a
   // reset, and a stuck enable is placed only where the build asks for it.
+  // The plain OPEN with a length check is left out: its check is the one of
+  // OPEN_ALL and OPEN_NEW without the capture. Link shifts come at any
+  // spacing, pauses included.
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
     end
     assume (!cmd_valid || idle);
+    assume (!cmd_valid || cmd != LCH_OPEN);
     if (close || close_past_q != '0) begin
       assume (!shift && !cmd_valid);
     end
@@ -422,15 +437,6 @@ module fv_chain
     end
     assume (ENABLE_FAULTS || !fault_enable);
     assume (!fault_enable || int'(fault_at) < N_MEMS);
-    // With stuck enables the link's shifts of a load come exactly two
-    // cycles apart. A shift right after another fails by the proved update
-    // rule, and longer pauses are the case the specification leaves open.
-    if (ENABLE_FAULTS) begin
-      assume (!(taken_past_q && shift));
-      if (open_q && !probing && count_q != '0 && count_q < expected && !taken_past_q && !cmd_valid) begin
-        assume (shift);
-      end
-    end
   end
 
   // INDUCTION AIDS
@@ -504,7 +510,7 @@ module fv_chain
   mg_op_e flight_op;
 
   always_comb begin
-    if (st_clear || u_rchain.cmd_q == LCH_OPEN) begin
+    if (st_clear || u_rchain.cmd_q == LCH_OPEN_PACED) begin
       flight_op = MG_CLEAR_SHADOW;
     end else if (u_rchain.cmd_q == LCH_OPEN_ALL) begin
       flight_op = MG_CAPTURE_ALL;
@@ -546,7 +552,7 @@ module fv_chain
         window_ok &= u_rchain.window_q[MARKER_W-1-j] == fault_value;
       end
     end
-    clean_ok = u_rchain.clean_q == !(rushed_q || (count > zero_prefix && COUNT_W'(open_length_q) > zero_prefix
+    clean_ok = u_rchain.clean_q == !(rushed_q || paused_q || (count > zero_prefix && COUNT_W'(open_length_q) > zero_prefix
                                      && (wire_fault ? fault_value : 1'b1)));
   end
 
@@ -559,13 +565,17 @@ module fv_chain
       h_clear : assert (clear_seen == {N_MEMS{clear_q}});
       h_update_seen : assert (update_seen == {N_MEMS{1'b0}} || update_seen == {N_MEMS{1'b1}});
       h_length : assert (u_rchain.length_q == open_length_q);
+      h_pace :
+      assert (u_rchain.paced_q == paced_q && u_rchain.en_last_q == en_past_q && (!paused_q || paced_q) &&
+              (!paced_q || (!capturing_q && !captured_q)));
       h_link_shift : assert (u_rchain.out_valid_q == link_en_q && (!probing || !rushed_q));
       h_count :
       assert (capture_sent ? (count == '0 && u_rchain.window_q == '0) :
                              (count == count_q && u_rchain.window_q == window_q));
       h_clean :
       assert (u_rchain.watch_q == !(captured_q || capture_sent) &&
-              u_rchain.clean_q == (captured_q ? probe_ok_q && !rushed_q : capture_sent ? stream_ok : !ones_q && !rushed_q));
+              u_rchain.clean_q == (captured_q ? probe_ok_q && !rushed_q : capture_sent ? stream_ok :
+                                   !ones_q && !rushed_q && !paused_q));
       h_open : assert (u_rchain.open_q == (open_q || st_drain || st_check));
       h_drain : assert (!(st_drain || st_check) || u_rchain.cmd_q == LCH_UPDATE);
       h_quiet : assert (st_idle || st_probe || !chain_en);
@@ -592,21 +602,21 @@ module fv_chain
       h_update :
       assert (!(st_mg && u_rchain.cmd_q == LCH_UPDATE) || (!update_refused_q && u_rchain.marker_ok_q && update_rule));
       h_cleared :
-      assert (!((st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}) || st_clear || st_probe ||
+      assert (!((st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED}) || st_clear || st_probe ||
                 st_settle || (answer_valid && !answer.refused &&
-                              answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN})) ||
+                              answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED})) ||
               cleared_q || (mg_valid && mg_op == MG_CLEAR_SHADOW));
       h_in_flight :
       assert (!(st_mg || st_clear) ||
-              !(u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_UPDATE, LCH_COMMIT}) ||
+              !(u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED, LCH_UPDATE, LCH_COMMIT}) ||
               (u_rchain.gap_q == 2'd2 && mg_valid && mg_op == flight_op) ||
               (u_rchain.gap_q == 2'd1 && cmd_q.mg_all && cmd_q.mg_op == flight_op) ||
               (u_rchain.gap_q == 2'd0 && g_collar[0].u_collar.mg_op_q == flight_op));
       h_flight_open :
-      assert (!((st_mg && u_rchain.cmd_q == LCH_OPEN) || st_clear) ||
+      assert (!((st_mg && u_rchain.cmd_q == LCH_OPEN_PACED) || st_clear) ||
               (!wiped_q && count == '0 && u_rchain.window_q == '0 && u_rchain.watch_q && u_rchain.clean_q &&
                !captured_q && !st_clear == !capturing_q && (u_rchain.gap_q != 2'd2 || !cleared_q)));
-      h_mg_command : assert (!st_mg || u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_UPDATE, LCH_COMMIT});
+      h_mg_command : assert (!st_mg || u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED, LCH_UPDATE, LCH_COMMIT});
       h_mg_gap :
       assert (!(capture_cmd || clear_cmd || update_cmd || capture_q || clear_q || (mg_valid && mg_op != MG_COMMIT)) ||
               st_mg || st_clear || close_past_q != '0);
@@ -623,7 +633,7 @@ module fv_chain
         a_update_sent_length : assert (length_right);
       end
       a_open_cleared :
-      assert (!(answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}) ||
+      assert (!(answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED}) ||
               cleared_q);
       if (update_answer) begin
         a_update_refused : assert (answer.refused == update_refused_q);
@@ -672,6 +682,8 @@ module fv_chain
   // The environment rules become checks on the stimulus.
   s_link_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> idle);
+  s_checked_plain_left_out :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd != LCH_OPEN);
   s_close_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) close |-> !cmd_valid && !shift [* 4]);
   s_sequencer_ops :
@@ -690,7 +702,7 @@ module fv_chain
   assert property (@(posedge clk) disable iff (!rst_n) mg_valid && mg_op == MG_UPDATE |-> update_rule && !update_refused_q);
   s_open_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN} |-> cleared_q);
+      answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED} |-> cleared_q);
   s_update_refused :
   assert property (@(posedge clk) disable iff (!rst_n) update_answer |-> answer.refused == update_refused_q);
   s_update_marker :

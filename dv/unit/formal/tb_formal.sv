@@ -106,7 +106,7 @@ module tb_formal;
   endtask
 
   task automatic test_chain();
-    link_chain_e opens[3] = '{LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN};
+    link_chain_e opens[3] = '{LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED};
     int length;
     int extra;
     for (int round = 0; round < 300; round++) begin
