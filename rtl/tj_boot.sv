@@ -132,7 +132,7 @@ module tj_boot
 
   // SLOT BUFFERS AND SHIFT
   logic len_ready;
-  logic even;
+  logic steady;
   logic restart;
   logic go;
   logic [N_CLUSTERS-1:0] open_q;
@@ -149,7 +149,7 @@ module tj_boot
       .type_table_i(type_table_i),
       .len_ready_o (len_ready),
       .chain_len_o (chain_len),
-      .even_o      (even),
+      .steady_o    (steady),
       .restart_i   (restart),
       .rec_valid_i (rec_valid),
       .rec_i       (rec),
@@ -166,9 +166,9 @@ module tj_boot
   );
 
   // SEQUENCE
-  // Chains whose slots all shift in lockstep without idling are opened with
-  // LCH_OPEN_PACED, which skips the length check, and the others with
-  // LCH_OPEN. A paced chain whose update fails is loaded a second time after
+  // Chains are opened with LCH_OPEN_PACED, which skips the length check,
+  // when their slots shift in lockstep without idling and none is too short
+  // to place the next slot's records in time, and with LCH_OPEN otherwise. A paced chain whose update fails is loaded a second time after
   // LCH_OPEN and its length check, so a load that had to wait for records
   // costs time and never a chain error. A real fault fails both loads.
   logic [N_CLUSTERS-1:0] sent_q;  // command of this phase issued
@@ -185,7 +185,7 @@ module tj_boot
 
   assign commanding = state_q inside {BT_CHECK, BT_STREAM, BT_UPDATE};
   assign command = state_q == BT_UPDATE ? LCH_UPDATE : LCH_OPEN;
-  assign paced = even && !retry_q ? '1 : '0;
+  assign paced = steady && !retry_q ? '1 : '0;
   assign cmd_req = commanding ? ~sent_q & ~cmd_busy : '0;
   assign all_answered = &(answered_q | (cmd_ack & sent_q));
   assign go = state_q == BT_STREAM && &answered_q;

@@ -13,7 +13,7 @@ module tj_boot_slots
     // chain lengths for the open
     output logic len_ready_o,
     output logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len_o,
-    output logic even_o,  // every slot as long in every cluster
+    output logic steady_o,  // every slot as long in every cluster, none short
     input logic restart_i,  // second load from slot 0
     // merged records
     input logic rec_valid_i,
@@ -38,6 +38,7 @@ module tj_boot_slots
   localparam int CL_SEL_W = N_CLUSTERS > 1 ? $clog2(N_CLUSTERS) : 1;
   localparam int HOLD = 4;  // records set aside while their field is covered
   localparam int HOLD_W = $clog2(HOLD);
+  localparam int STEADY_MIN = 16;  // shortest slot that leaves time to place the next one's records
   localparam logic [SEG_POS_W-1:0] SEG_TOP = SEG_POS_W'(SEG_MAX - 1);
 
   if (N_CLUSTERS < 1 || N_CLUSTERS > MAX_CLUSTERS) begin : g_bad_clusters
@@ -90,6 +91,7 @@ module tj_boot_slots
   logic [SLOT_W-1:0] len_step_q;
   logic len_ready_q;
   logic uneven_q;
+  logic short_q;
   logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] len_sum_q;
 
   always_ff @(posedge clk) begin
@@ -97,6 +99,7 @@ module tj_boot_slots
       len_step_q  <= '0;
       len_ready_q <= 1'b0;
       uneven_q    <= 1'b0;
+      short_q     <= 1'b0;
       len_sum_q   <= '0;
     end else if (!len_ready_q) begin
       len_step_q <= len_step_q + 1'b1;
@@ -108,6 +111,9 @@ module tj_boot_slots
           if (segment != type_len_q[type_of(0, MEM_IDX_W'(len_step_q-1'b1))]) begin
             uneven_q <= 1'b1;
           end
+          if (int'(segment) < STEADY_MIN) begin
+            short_q <= 1'b1;
+          end
         end
       end
       if (int'(len_step_q) == N_MEMS) begin
@@ -118,7 +124,7 @@ module tj_boot_slots
 
   assign len_ready_o = len_ready_q;
   assign chain_len_o = len_sum_q;
-  assign even_o = !uneven_q;
+  assign steady_o = !uneven_q && !short_q;
 
   // FILL SLOT
   // Records are applied to the slot after the one being shifted.

@@ -703,12 +703,12 @@ module tb_boot_bench
   endfunction
 
   // Every slot as long in every cluster, so every chain is opened paced. A
-  // stalling fuse array makes slots wait, so paced loads fail and are loaded
+  // slow fuse array makes slots wait, so paced loads fail and are loaded
   // again after a length check, and a faulty chain fails both loads.
   function automatic void setup_paced(int n);
     layout.widest_types();
     random_links();
-    fuse_latency = $urandom_range(4, 7);
+    fuse_latency = n % 2 == 0 ? $urandom_range(4, 7) : $urandom_range(30, 60);
     fuse_stall_pct = n % 2 == 0 ? 0 : $urandom_range(20, 60);
     reset_at = -1;
     random_plan(60, 1'b0);
@@ -757,7 +757,7 @@ module tb_boot_bench
       "full:random", "full:reset": cases = cases / 10 + 1;
       "small:edges", "tiny:edges": cases = 4;
       "small:dense": cases = 1;
-      "small:paced", "tiny:paced": cases = 12;
+      "small:paced": cases = 12;
       "full:budget": cases = 1;
       default: cases = 0;
     endcase
