@@ -264,12 +264,17 @@ RTL.
        then also shifts in every idle cycle, its segment looks shorter and
        the marker leaves below L. A stuck-at-0 enable already failed. Boot
        at 1,024 memories of 66-bit segments now takes about 5,000 cycles.
-       After a plain OPEN whose shifts pause, data that repeats the marker
-       can still pass (known issues).
+       A pause longer than one cycle still let data that repeats the marker
+       pass after a plain OPEN. LCH_OPEN now runs the length check as well,
+       and where its slots allow the loader opens with LCH_OPEN_PACED,
+       whose UPDATE fails on any such pause. A paced chain that fails is
+       loaded again after LCH_OPEN.
      - top-level tests enable_stuck*, fuse_enable_stuck* and
        boot_enable_stuck*, the chain proof's enable task (either enable
-       value on each collar of a 3-bit chain, bounded at 50 steps), and
-       shift_paced in the tj_rchain checker on every top-level test
+       value on each collar of a 3-bit chain, free shift timing, bounded at
+       50 steps), unit_boot budget_1 and budget_2 (one paced load per
+       chain), and shift_paced and update_checked in the tj_rchain checker
+       on every top-level test
    * - CR-2
      - A DN_SYNC reaches a cluster in the middle of an OPEN_ALL length check
        of 2,112 bits. If the check ran on, UP_READY would leave about 2,100

@@ -362,16 +362,16 @@ Assumptions
 - A stuck enable shortens the chain, so an L that is too short by the same
   amount hides it. The length properties leave out that pair of faults:
   with a stuck enable they are stated for L equal to the chain length.
+- LCH_OPEN is never sent. Its length check is the one of OPEN_ALL and
+  OPEN_NEW without the capture, and the induction aids follow the capture.
 
 Commands, lengths, refusals, shift data and repair_done are otherwise free.
-In particular the hub's stream after a plain OPEN need not start with the
+In particular the hub's stream after LCH_OPEN_PACED need not start with the
 marker. The length property for it is stated for the streams that do. The
-timing of link shifts is free too, back to back and with pauses of any
-length, except in the enable task. There the link's shifts of a load come
-exactly two cycles apart, because a shift right after another fails by the
-update rule that the prove task holds, and a longer pause is the case the
-specification leaves open for a stuck-at-1 enable after a plain OPEN. The
-length check is the controller's own and keeps its timing.
+timing of link shifts is free too in every task, back to back and with
+pauses of any length, so the enable task shows that a paced load with a
+stuck enable fails however its shifts are spaced. The length check is the
+controller's own and keeps its timing.
 
 Properties
 ~~~~~~~~~~
@@ -387,8 +387,9 @@ a_no_shift_after_mg       no shift reaches the collars in the cycle after a
 a_update_checked          MG_UPDATE is sent only after exactly L + 16 shifts,
                           none right after a link shift, whose last 16 bits
                           out were the marker, and with out-stream bits 0 to
-                          L-1 zero after a plain OPEN or a passed length
-                          check after a capturing one
+                          L-1 zero and no pause before shift L + 16 after
+                          LCH_OPEN_PACED, or a passed length check after a
+                          capturing OPEN
 a_update_marker           marker_ok of an UPDATE answer is that rule
 a_update_refused          an UPDATE is refused exactly when no chain is open
                           or a group runs
@@ -403,7 +404,8 @@ a_update_length           an UPDATE answered with marker_ok = 1 has L equal
                           to the collars' length and no stuck wire or
                           enable, for every L and every data, when the
                           chain was opened with OPEN_ALL or OPEN_NEW or the
-                          stream after the OPEN started with the marker
+                          stream after LCH_OPEN_PACED started with the
+                          marker
 a_update_sent_length      the same for every MG_UPDATE sent, so also for one
                           whose answer a link restart drops
 a_probe_paced             a length check shift never follows a shift in the
@@ -415,8 +417,8 @@ a_out_follows             each bit that left the chain for a link shift goes
 
 Covers show an OPEN_ALL or OPEN_NEW whose length check passes, fails on a
 shorter and a longer L and fails on a stuck wire or a stuck enable, an
-UPDATE that passes at the right length, UPDATEs after a plain OPEN that
-fail for a shorter and a longer L, and a whole plain load with a stuck
+UPDATE that passes at the right length, UPDATEs after LCH_OPEN_PACED that
+fail for a shorter and a longer L, and a whole paced load with a stuck
 enable that reaches its UPDATE.
 
 The bound checker of tj_rchain holds the controller's rules (update,
@@ -430,18 +432,26 @@ Results
 ============= ======= ================ ====== ============ =========
 Job           Mode    Engine           Depth  Reach        Time
 ============= ======= ================ ====== ============ =========
-chain_prove   prove   smtbmc yices     10     unbounded    33 s
-chain_enable  bmc     abc bmc3         50     50 steps     15 min
-chain_cover   cover   smtbmc yices     52     49 steps     91 s
+chain_prove   prove   smtbmc yices     10     unbounded    8 s
+chain_enable  bmc     abc bmc3         50     50 steps     53 s
+chain_cover   cover   smtbmc yices     52     49 steps     25 s
 ============= ======= ================ ====== ============ =========
 
-The times are from runs on a loaded machine. The enable task is bounded:
-50 steps hold one whole plain load of the 3-bit chain (19 shifts two
+The times are from runs on a loaded machine. The enable task with free
+shift timing took 53 s, where the earlier one with shifts held two cycles
+apart took 15 minutes. At this size it cannot show the case that the pace
+rule of LCH_OPEN_PACED closes, because 3 data bits cannot hold the 16-bit
+marker: with the pace rule taken out of the controller (and the update
+rule properties, which name it, left out) the task still passed. The pace
+rule itself is held by a_update_checked and a_update_marker here and by
+update_checked in the bound checker of every simulation. The enable task is bounded:
+50 steps hold one whole paced load of the 3-bit chain (19 shifts two
 cycles apart) up to its MG_UPDATE, and one OPEN_ALL or OPEN_NEW up to its
-answer, with a few cycles to spare. On the 8-bit layout a run found no
-failure through step 54 in about 11 minutes, and step 55 had not finished
-a few minutes later, so that run was stopped short of the 58 steps that a
-whole load needs, and that layout is not covered. The covers need 49
+answer, with a few cycles to spare. On the 8-bit layout an earlier run,
+with the link's shifts held exactly two cycles apart, found no failure
+through step 54 in about 11 minutes, and step 55 had not finished a few
+minutes later, so that run was stopped short of the 58 steps that a whole
+load needs, and that layout is not covered. The covers need 49
 steps, because a passing length check of 3 bits takes 19 shifts two cycles
 apart.
 

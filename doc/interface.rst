@@ -412,8 +412,8 @@ at the cluster's port, so link stages do not enter these figures.
        unless the cluster is reset first. A later DN_SYNC restarts the count.
 
 The answer to an OPEN leaves after the shadow clear has taken effect in
-every collar, and for OPEN_ALL or OPEN_NEW after the length check and the
-capture, which takes 2L+36 cycles more. The answer to an UPDATE or COMMIT
+every collar, and for OPEN, OPEN_ALL or OPEN_NEW after the length check and
+the capture if any, which takes 2L+36 cycles more. The answer to an UPDATE or COMMIT
 leaves after the collars have applied MG_UPDATE or MG_COMMIT. A DN_RESULT is answered with the
 record as it stands when the request is decoded. Because the records of a
 group are written before its UP_DONE leaves, a DN_RESULT sent after UP_DONE
@@ -567,17 +567,18 @@ least one cycle without a shift after every link shift to a cluster, and the
 length check shifts every other cycle. A link shift in the cycle after
 another is still carried out, but the load in progress then fails its check
 (see `Marker and update`_). The idle cycle is what exposes a collar whose
-chain_en_i is stuck at 1. Longer pauses between shifts are allowed.
+chain_en_i is stuck at 1. Longer pauses between shifts are allowed, except in
+a load opened with LCH_OPEN_PACED.
 
 A chain is open between an OPEN command and its UPDATE or CLOSE. The
-cluster answers an OPEN only when its shadow clear, and for LCH_OPEN_ALL and
-LCH_OPEN_NEW its length check and capture, have taken effect in the shadow
-registers. The hub sends no shift between an OPEN and its answer. The
-cluster counts the hub's shifts from the answer, and on LCH_UPDATE it checks
-them by the rule of `Marker and update`_. marker_ok of UP_CHAIN carries the
-result of that check for LCH_UPDATE and the result of the length check for
-LCH_OPEN_ALL and LCH_OPEN_NEW. It is 1 for LCH_OPEN and 0 for the other
-commands. An UPDATE or CLOSE with no chain open, and any chain command while
+cluster answers an OPEN only when its shadow clear, its length check (all
+OPEN commands but LCH_OPEN_PACED) and its capture (LCH_OPEN_ALL and
+LCH_OPEN_NEW) have taken effect in the shadow registers. The hub sends no
+shift between an OPEN and its answer. The cluster counts the hub's shifts
+from the answer, and on LCH_UPDATE it checks them by the rule of `Marker and
+update`_. marker_ok of UP_CHAIN carries the result of that check for
+LCH_UPDATE and the result of the length check for LCH_OPEN_ALL, LCH_OPEN_NEW
+and LCH_OPEN. It is 1 for LCH_OPEN_PACED and 0 for the other commands. An UPDATE or CLOSE with no chain open, and any chain command while
 a group runs, are answered with refused = 1. LCH_COMMIT sends MG_COMMIT to
 every collar and needs no open chain.
 
@@ -1429,8 +1430,8 @@ in first, LSB first, and then the L data bits, where L is the length carried
 by the OPEN. The hub schedules these shifts. The cluster counts the shifts
 made since the OPEN was answered and checks the bits that left the chain.
 
-After LCH_OPEN the whole out-stream is checked on LCH_UPDATE. The cluster
-sends MG_UPDATE to every collar, and answers with marker_ok = 1, only if
+Every load is checked on LCH_UPDATE. The cluster sends MG_UPDATE to every
+collar, and answers with marker_ok = 1, only if
 
 - exactly L+16 shifts were made, no two of them in consecutive cycles,
 - out-stream bits 0 to L-1 were all zero, and
@@ -1438,27 +1439,34 @@ sends MG_UPDATE to every collar, and answers with marker_ok = 1, only if
 
 Otherwise no collar updates, and the hub sets the cluster's chain error.
 
-LCH_OPEN_ALL and LCH_OPEN_NEW run a length check inside the cluster before
-their capture. After the clear the cluster shifts its own chain L+16 times,
-every other cycle, the marker first and then zeros, and checks the
+LCH_OPEN, LCH_OPEN_ALL and LCH_OPEN_NEW run a length check inside the
+cluster. After the clear the cluster shifts its own chain L+16 times,
+exactly every other cycle, the marker first and then zeros, and checks the
 out-stream by the three rules above. These shifts do not go upstream. The
-cluster then captures with MG_CAPTURE_ALL or MG_CAPTURE_NEW and answers the
-OPEN with marker_ok set to the result of the length check. The chain opens whatever the result,
-so the captured bits can still be read. Out-stream bits 0 to L-1 of the
-hub's shifts are then the captured contents, so the UPDATE checks only the
-count, the spacing and the marker, and it passes only if the length check
-passed too.
+OPEN is answered with marker_ok set to the result of the length check, and
+the chain opens whatever the result. The UPDATE passes only if the length
+check passed too. After LCH_OPEN the chain holds the zeros of the check, so
+the UPDATE applies all three rules. LCH_OPEN_ALL and LCH_OPEN_NEW capture
+with MG_CAPTURE_ALL or MG_CAPTURE_NEW after the check, so the captured bits
+can still be read. Out-stream bits 0 to L-1 of the hub's shifts are then the
+captured contents, and the UPDATE checks only the count, the spacing and the
+marker.
+
+LCH_OPEN_PACED runs no length check. Its UPDATE adds a fourth rule: from
+the first shift to shift L+16 every shift came exactly two cycles after the
+one before. A longer pause anywhere in the load fails it. The link carries
+shifts at a fixed latency, so the spacing the hub sends is the spacing the
+cluster sees.
 
 The check gives this guarantee. Take a chain whose faults stay the same
 from the OPEN to the UPDATE. If its length differs from L by any number of
 bits, or one of its bits or chain wires is stuck at 0 or at 1, or one
 collar's chain_en_i is stuck at 0 or at 1, then the length check of an
-OPEN_ALL or OPEN_NEW fails, and an UPDATE is answered with marker_ok = 0
-after every kind of OPEN, whatever the chain held before and whatever data
-follows the marker. This holds on every path that loads a chain: the APB
-chain access, both fuse read-outs and the boot load. The one exception, a
-stuck-at-1 enable after a plain OPEN whose shifts pause, is described below.
-The reasons are these:
+OPEN, OPEN_ALL or OPEN_NEW fails, and an UPDATE is answered with
+marker_ok = 0 after every kind of OPEN, whatever the chain held before,
+whatever data follows the marker and however the hub's shifts are spaced.
+This holds on every path that loads a chain: the APB chain access, both
+fuse read-outs and the boot load. The reasons are these:
 
 - A chain shorter than L delivers the marker's bit 0, a 1, as an
   out-stream bit below L.
@@ -1471,48 +1479,41 @@ The reasons are these:
 - A collar whose chain_en_i is stuck at 0 never shifts. Its bit 0 keeps the
   cleared 0, so it removes every 1 of the marker like a bit stuck at 0.
 - A collar whose chain_en_i is stuck at 1 shifts in every cycle. With a
-  shift every other cycle it holds each bit for at most half as many shifts
-  as its length, so the chain is shorter than L and the marker's bit 0
-  leaves below L. In the first collar, whose input is 0 in the idle cycles,
-  a segment of odd length loses every bit it takes, and the marker never
-  leaves.
+  shift exactly every other cycle it holds each bit for at most half as
+  many shifts as its length, so the chain is shorter than L and the
+  marker's bit 0 leaves below L. In the first collar, whose input is 0 in
+  the idle cycles, a segment of odd length loses every bit it takes, and
+  the marker never leaves. A length check and a paced load shift exactly
+  every other cycle, so they fail.
 
-After LCH_OPEN the guarantee needs the stream to start with the marker.
-Every hub path shifts it first, and the cluster does not check what it is
-sent.
+The last reason needs the exact spacing. In a longer pause a collar whose
+chain_en_i is stuck at 1 goes on shifting and fills with copies of the bit
+at its input, so marker bits inside it can be lost, and data that holds the
+marker behind zeros could then pass the three stream rules. This is why
+every OPEN but LCH_OPEN_PACED runs the length check, and why LCH_OPEN_PACED
+fails on any pause.
 
-A length check never pauses, so the last reason holds for it in full, and
-capturing loads and both fuse read-outs are covered. The hub's shifts after
-a plain OPEN (an APB OPEN, and the boot load) can pause for two or more
-cycles, between CHAIN_DATA writes and while boot records wait for their
-slot. During such a pause a collar whose chain_en_i is stuck at 1 goes on
-shifting and fills with copies of the bit at its input, so marker bits
-inside it can be lost. Its segment still looks shorter than L, so a marker
-bit that survives leaves early. The UPDATE of such a load passes only if
-all of these hold:
-
-- every 1 of the marker was lost in pauses,
-- every data bit that leaves the chain below out-stream bit L is 0, and
-- the data bits that leave as out-stream bits L to L+15 are 0xC3A5.
-
-For a stuck-at-1 enable the check after a plain OPEN is therefore a
-guarantee only for loads whose shifts never pause, or whose data cannot
-hold the marker behind zeros.
+After LCH_OPEN_PACED the guarantee needs the stream to start with the
+marker. The loader shifts it first, and the cluster does not check what it
+is sent.
 
 The cluster acts on the link chain commands as follows.
 
-============ ==============================================================
-Command      Action in the cluster
-============ ==============================================================
-LCH_OPEN_ALL MG_CLEAR_SHADOW, length check, MG_CAPTURE_ALL, shift count
-             restarts at 0
-LCH_OPEN_NEW MG_CLEAR_SHADOW, length check, MG_CAPTURE_NEW, shift count
-             restarts at 0
-LCH_OPEN     MG_CLEAR_SHADOW, shift count restarts at 0, no capture
-LCH_UPDATE   Out-stream check, then MG_UPDATE if it passed, chain closed
-LCH_CLOSE    Chain closed, no collar touched
-LCH_COMMIT   MG_COMMIT to every collar, open chain left as it is
-============ ==============================================================
+============== =============================================================
+Command        Action in the cluster
+============== =============================================================
+LCH_OPEN_ALL   MG_CLEAR_SHADOW, length check, MG_CAPTURE_ALL, shift count
+               restarts at 0
+LCH_OPEN_NEW   MG_CLEAR_SHADOW, length check, MG_CAPTURE_NEW, shift count
+               restarts at 0
+LCH_OPEN       MG_CLEAR_SHADOW, length check, shift count restarts at 0, no
+               capture
+LCH_OPEN_PACED MG_CLEAR_SHADOW, shift count restarts at 0, no capture, the
+               load's shifts must come exactly two cycles apart
+LCH_UPDATE     Out-stream check, then MG_UPDATE if it passed, chain closed
+LCH_CLOSE      Chain closed, no collar touched
+LCH_COMMIT     MG_COMMIT to every collar, open chain left as it is
+============== =============================================================
 
 An OPEN while a chain is open starts a new load. UPDATE or CLOSE with no
 chain open is answered with refused = 1.
@@ -1530,8 +1531,8 @@ Code Command     Action
                  MG_CAPTURE_ALL), then shift the marker in
 1    OPEN_NEW    LCH_OPEN_NEW to the cluster (clear, length check and
                  MG_CAPTURE_NEW), then shift the marker in
-2    OPEN        LCH_OPEN to the cluster (clear, no capture), then shift
-                 the marker in
+2    OPEN        LCH_OPEN to the cluster (clear and length check, no
+                 capture), then shift the marker in
 3    SHIFT       Shift up to 32 data bits (issued by a CHAIN_DATA write,
                  see below for a CHAIN_CTRL write of this code)
 4    UPDATE      Shift the remaining data bits as zero, check the
@@ -1547,14 +1548,15 @@ A chain access runs as follows:
 3. After the k-th write, a read of CHAIN_DATA gives out-stream bits
    [32k +: 32]. The 16 bits pushed out by the marker are held, so software
    sees the captured contents from bit 0 after OPEN_ALL or OPEN_NEW. After
-   OPEN the chain was cleared, so these bits read zero.
+   OPEN the chain holds the zeros of the length check, so these bits read
+   zero.
 4. Write CHAIN_CTRL with UPDATE, or with CLOSE to leave the collars as they
    were.
 
 CHAIN_CTRL.length is the cluster length computed from the type table.
-After OPEN_ALL or OPEN_NEW, CHAIN_CTRL.error is set when the cluster's
-length check failed. The chain is open all the same, so the captured bits
-can be read, but its UPDATE will fail. After UPDATE, CHAIN_CTRL.error is set
+After any OPEN command, CHAIN_CTRL.error is set when the cluster's length
+check failed. The chain is open all the same, so the captured bits can be
+read, but its UPDATE will fail. After UPDATE, CHAIN_CTRL.error is set
 when the out-stream check failed. In both cases ERROR records ERR_CHAIN
 (see `Marker and update`_). The cluster selected by the last CHAIN_CTRL
 write stays selected for CHAIN_DATA and for CHAIN_CTRL reads.
@@ -2060,9 +2062,7 @@ the marker bits.
 
    * - Chain command
      - Wait states
-   * - OPEN
-     - N_MEMS + 57 + 2(Sd + Su)
-   * - OPEN_ALL or OPEN_NEW
+   * - OPEN, OPEN_ALL or OPEN_NEW
      - N_MEMS + 2L + 93 + 2(Sd + Su)
    * - SHIFT (CHAIN_DATA write) with n >= 1
      - 2n + 10 + Sd + Su
@@ -3151,22 +3151,33 @@ stream and one 66-bit slot buffer per cluster on their way to the chains.
 
 1. The walk reads the array from word 0 and checks every pass by its
    majority count and CRC. A bad pass is counted, and ERR_FUSE_CRC is
-   recorded for it. LCH_OPEN goes to every cluster during the walk, with
-   the cluster's chain length from the type table and TYPE_MAP.
+   recorded for it. An OPEN goes to every cluster during the walk, with
+   the cluster's chain length from the type table and TYPE_MAP. It is
+   LCH_OPEN_PACED when every slot has the same segment length in every
+   cluster and no segment is shorter than 16 bits, and LCH_OPEN otherwise.
+   A shorter slot leaves too little time to place the records of the next
+   one, so a paced load would have to wait and be loaded twice.
 2. The valid passes are read again as up to four record streams and merged
    by (slot, cluster). Among records with the same key the earlier pass is
    applied first, so the later pass wins where two name the same spare.
-   Once every cluster has answered its LCH_OPEN, the marker is shifted into
-   every chain, then slot 0, slot 1 and so on, a shift every other cycle
-   (see `Chain stream`_). In each slot every cluster shifts its own memory's
-   segment and a cluster with a shorter segment idles. The records of the
-   next slot are written into the slot buffers while the current slot
-   shifts out.
-3. When the last slot has left, LCH_UPDATE goes to every cluster. A cluster
-   whose check passed gets DN_RELEASE. Every other cluster gets its bit
-   in BOOT_CHAIN_ERR and no DN_RELEASE, so its collars stay busy until
-   software writes CTRL.RELEASE. ERR_CHAIN is recorded once when any
-   cluster failed.
+   Once every cluster has answered its OPEN and the records of slot 0 are in
+   the slot buffers, the marker is shifted into every chain, then slot 0,
+   slot 1 and so on, a shift every other cycle (see `Chain stream`_). In
+   each slot every cluster shifts its own memory's segment and a cluster
+   with a shorter segment idles. The records of the next slot are written
+   into the slot buffers while the current slot shifts out. A slot whose
+   records are not all in place when the previous slot ends waits for them.
+3. When the last slot has left, LCH_UPDATE goes to every cluster.
+4. A chain opened with LCH_OPEN_PACED whose UPDATE is answered with
+   marker_ok = 0 is loaded a second time. It gets LCH_OPEN, the valid
+   passes are streamed again, and only these chains shift, in the same way,
+   before their LCH_UPDATE. A first load fails this way when a slot had to
+   wait (a slow fuse array, or many records in one slot) or when the chain
+   is faulty.
+5. A cluster whose last check passed gets DN_RELEASE. Every other cluster
+   gets its bit in BOOT_CHAIN_ERR and no DN_RELEASE, so its collars stay
+   busy until software writes CTRL.RELEASE. ERR_CHAIN is recorded once when
+   any cluster failed.
 
 The loader is busy from the first cycle after rst_n rises. It requests
 DN_RELEASE in its last busy cycle, and its done output, which sets
@@ -3185,8 +3196,8 @@ counted as found and bad. BOOT_STATUS reports what the walk found:
 - Passes found counts every pass walked, good or bad.
 - Bad passes counts the passes with a wrong CRC or a count that runs past
   the array. Bit 2 is set when there is at least one.
-- Records applied counts the records written into a slot buffer, including
-  records that a later pass overwrites.
+- Records applied counts the records written into a slot buffer in the
+  first load, including records that a later pass overwrites.
 
 A record is applied only when it names a present cluster (below
 N_CLUSTERS), a present memory (below N_MEMS) and a spare that the memory's
@@ -3203,12 +3214,12 @@ written out of chain order can lose records this way.
 Chains and links
 ^^^^^^^^^^^^^^^^
 
-Shifts go to a cluster only between the answer to its LCH_OPEN and its
+Shifts go to a cluster only between the answer to its OPEN and its
 LCH_UPDATE, and only while its link is ready. A cluster fails the boot,
-with its bit in BOOT_CHAIN_ERR, when its LCH_OPEN or LCH_UPDATE is refused,
-when the check of its LCH_UPDATE fails (see `Marker and update`_), or when
-its link restarts during the boot (the restart closes the chain, so the
-update is refused).
+with its bit in BOOT_CHAIN_ERR, when its OPEN or LCH_UPDATE is refused,
+when the check of its last LCH_UPDATE fails (see `Marker and update`_), or
+when its link restarts during the boot (the restart closes the chain, so
+the update is refused).
 
 A reset of the hub during boot stops the boot, and it starts again from
 the link wait after the reset ends. The link restart closes every open
@@ -3224,33 +3235,40 @@ Timing
 
 With 1,024 memories of 66-bit segments, 150 records in four passes, a
 fuse read every five cycles and two link stages in each direction, boot
-takes the following.
+takes the following. Every chain is opened with LCH_OPEN_PACED and loaded
+once.
 
 ============================== ========= ======================================
 Step                           Cycles    Source
 ============================== ========= ======================================
 link ready                     42        LINK_DRAIN and the DN_SYNC round trip
 walk                           606       120 words at about five cycles each
+records of slot 0              56 to 62  read after the walk, before the marker
 shift                          4,255     marker and 32 slots of 66 bits, 2,128
                                          shifts two cycles apart
-slot waits                     82 to 88  records placed after their slot ended
 update and release             15        LCH_UPDATE round trip, DN_RELEASE
-total                          5,005     unit_boot budget_1 and budget_2 in
-                                         make test, 5,005 and 4,999
+total                          4,979     unit_boot budget_1 and budget_2 in
+                                         make test, 4,979 and 4,973
 ============================== ========= ======================================
 
-The LCH_OPEN answers come back during the walk, so the marker starts as
-soon as the walk ends, and the first records are read while it shifts.
-A slot's first shift comes two cycles after the previous slot's last shift
-when its records are already in place. A record waits only while the bits
-of the slot being shifted still cover its field, so a column record of a 66-bit
-segment can hold its slot back until the end of the previous slot, and
-the records behind it follow at one per cycle.
+The OPEN answers come back during the walk. The marker waits for the
+records of slot 0, because a paced chain must not pause after it. From then
+on no slot waits in these runs. A record whose field is still covered by
+the bits of the slot being shifted is set aside in one of four held
+entries, so the records behind it go on into the slot buffers, and a held
+record is written at the latest in the cycle its slot begins. A slot waits
+only when all four entries are taken, its records have not been read, or
+the slot before it was too short to place them.
+
+A chain opened with LCH_OPEN answers only after its length check, 2L+36
+cycles after the clear, so when the slots differ between clusters the
+marker starts after the longest check instead of after the walk. A second
+load adds its OPEN, the length check and a whole load again.
 
 Staging
 ^^^^^^^
 
-At 32 clusters the loader holds 2,787 bits of fuse contents.
+At 32 clusters the loader holds 2,991 bits of fuse contents.
 
 ==================================== ======
 Storage                              Bits
@@ -3258,6 +3276,7 @@ Storage                              Bits
 slot buffers, 32 x 66                2,112
 stream windows, 4 x 128              512
 walk byte window and header          96
+held records, 4 x 51                 204
 merged record and record pipeline    67
 ==================================== ======
 

@@ -13,9 +13,13 @@ Checks not in CI yet
   checked only on fail maps of up to three words (bounded at depths 9 and
   7), and the full analyzer with four spare rows and two spare columns is
   not proved. The chain proof's stuck-enable task is bounded at 50 steps
-  on a chain of three one-bit pads, which holds one plain load and one
-  OPEN_ALL or OPEN_NEW answer. On a chain of 8 bits it found no failure
-  through step 54 but did not finish. The handshake crossing's safety properties hold to depth 56
+  on a chain of three one-bit pads, which holds one LCH_OPEN_PACED load
+  and one OPEN_ALL or OPEN_NEW answer. An earlier run on a chain of 8 bits,
+  with the link's shifts held exactly two cycles apart, found no failure
+  through step 54 but did not finish, and it has not been repeated with
+  free shift timing. The chain proof leaves out LCH_OPEN, whose length
+  check is the one of OPEN_ALL and OPEN_NEW without the capture, so that
+  command is checked only in simulation. The handshake crossing's safety properties hold to depth 56
   with free clocks, with tj_sync2 and with a synchronizer model that samples
   a bus changing in several bits as any mix of old and new bits for a cycle
   (see the handshake recovery depth below). Its progress
@@ -118,16 +122,28 @@ Checks not in CI yet
 
 - **Boot time at 1,024 memories.** Measured at the top level with make
   test (fullsize_full boot_accept_s2, seed 42): 150 records in four passes
-  give repair-done 2,785 cycles after reset release at two link stages,
-  against the 6,000 required. It was 1,948 before shifts were spaced two
-  cycles apart. The bench's build took 1,231 s and about 24 CPU minutes
-  with the test, at 1.8 GB. The 0 and 4 stage figures (1,931 and 1,905)
-  and the boot_reset reboot time (1,877 cycles at 0 stages) are from an
-  earlier make boot-full run, before the spacing, and have not been
-  repeated. Every repair port, and the chain read-back of clusters 0 and
-  31, equals the model's merge of the valid passes. The +records argument
-  of boot_accept and boot_reset counts fuse records, and every full-size
-  entry asks for 150.
+  give repair-done 3,713 cycles after reset release at two link stages,
+  against the 6,000 required. The full-size layout has pad slots, so the
+  loader opens its chains with LCH_OPEN, and the length check of 879 bits
+  runs during and after the walk. It was 2,785 cycles with plain opens
+  that had no length check. With LCH_OPEN_PACED on every chain of this
+  layout the first loads waited after the pad slots and every chain was
+  loaded a second time, for 6,479 cycles, which is why a slot shorter than
+  16 bits now selects LCH_OPEN. The bench's build took 988 s, and build
+  and test about 24 CPU minutes, at 1.8 GB. The 0 and 4 stage figures
+  (1,931 and 1,905) and the boot_reset reboot time (1,877 cycles at 0
+  stages) are from an earlier make boot-full run, before the spacing and
+  the length check, and have not been repeated. Every repair port, and the
+  chain read-back of clusters 0 and 31, equals the model's merge of the
+  valid passes. The +records argument of boot_accept and boot_reset counts
+  fuse records, and every full-size entry asks for 150.
+- **Boot with a second load.** A paced load that has to wait for its
+  records, for example from a slow fuse array or with many records in one
+  slot, fails by the pace rule and is loaded again after LCH_OPEN. The
+  repairs are right, but such a boot takes about one and a half times as
+  long as a paced one and can pass the 6,000 cycles that the requirement
+  sets for a fuse array answering in four cycles. unit_boot paced runs
+  this case on 12 boots of the small bench.
 - **Acceptance run with fuses.** make accept runs the 2,000 chips of the
   build with fuses (small_full.accept.list), where each chip programs a
   pass, decodes the image, reboots and re-tests. A partial run flagged
@@ -318,24 +334,6 @@ Weaknesses found by reasoning
   the cluster does not check the first 16 bits it is sent, so a hub fault
   that sent zeros first could pass a short chain. The chain proof states
   the property for marker-led streams only.
-- **Stuck enable and a pause after a plain OPEN.** Shifts of a chain are
-  at least two cycles apart, so a collar whose chain_en_i is stuck at 1
-  makes its segment look shorter and the marker leaves early. The length
-  check of OPEN_ALL and OPEN_NEW never pauses, so it always fails, and the
-  fuse read-outs and capturing APB loads are covered. The hub's shifts
-  after a plain OPEN (APB OPEN and the boot load) can pause for longer,
-  between CHAIN_DATA writes or while boot records wait. In such a pause the
-  faulty collar fills with copies of the bit at its input and can lose the
-  marker bits it holds, for example the whole marker inside a 66-bit
-  segment. By our reasoning the UPDATE then still passes if the data puts
-  0xC3A5 at out-stream bits L to L+15 with only zeros leaving before it,
-  and that segment is loaded wrong. The specification's Marker and update
-  section gives the exact condition. A length check on every plain OPEN
-  would close it. For the APB path that needs a link command of its own,
-  which is not built. For boot it costs about 3,600 more cycles at 1,024
-  memories of 66-bit segments, over the 6,000 required. The chain proof's
-  enable task assumes link shifts exactly two cycles apart, so it leaves
-  this case out.
 - **Geometry mismatch of equal length.** A collar whose geometry differs
   from its type entry but whose segment has the same length (a different
   width, latency or scramble), or two mismatches in one cluster whose length

@@ -53,10 +53,10 @@ testbench models. Ports, links, registers and algorithms are specified in
   detection), fault reporting and no dependence on the stage count. The
   protocol is model-checked with Murphi (`make model`).
 - Repair chain per cluster, shifted by the hub over the link at most every
-  other cycle, with a shadow clear, a length check inside the cluster and
-  an out-stream check that reject any length error, any stuck chain bit and
-  a stuck shift enable (one case after a plain load with pauses is in the
-  known issues), and APB access for loading repairs from boot flash.
+  other cycle, with a shadow clear, a length check inside the cluster (or,
+  for the boot load, a pace held to exactly every other cycle) and an
+  out-stream check that reject any length error, any stuck chain bit and a
+  stuck shift enable, and APB access for loading repairs from boot flash.
 - eFuse controller with triple-count headers, CRC-16 passes, overflow
   refusal before any bit is blown, timed program pulses with read-back, and
   commit of the programmed spares.
@@ -146,8 +146,8 @@ direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,340 against 5,120 cycles) | `make test` (test_time) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,499 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,293 against 68,438 cycles) | `make test` (test_time) |
-| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 2,785 cycles at the top level with shifts two cycles apart (0 and 4 stages not repeated since); 5,005 and 4,999 cycles in the loader's unit testbench with 66-bit segments | `make test` (fullsize_full boot_accept_s2, unit_boot budget_1, budget_2) |
-| Boot staging | at most 4 kbit | 2,787 bits of fuse data at 32 clusters | count from the RTL |
+| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 3,713 cycles at the top level, with a length check on every chain (0 and 4 stages not repeated since); 4,979 and 4,973 cycles in the loader's unit testbench with 66-bit segments and paced loads | `make test` (fullsize_full boot_accept_s2, unit_boot budget_1, budget_2) |
+| Boot staging | at most 4 kbit | 2,991 bits of fuse data at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.6% of lines (4,533 of 4,549), 98.4% of branches (1,874 of 1,905) | `make coverage` |
 | Test plan cover points | every point hit | 151 of 151 | `make coverage` |
