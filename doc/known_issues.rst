@@ -453,18 +453,6 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-- **enable_pause1 and boot_enable_pause1.** These hold chain_en_i of one
-  collar at 1 and load after a plain OPEN with data chosen for the spacing of
-  the shifts, as described under a stuck enable and a pause after a plain
-  OPEN above. Over APB (cluster 0, collar 3, a pause of 450 cycles before the
-  fourth CHAIN_DATA write, seed 831) two of four crafted loads pass the
-  stream rules, and their UPDATE completes without error and loads wrong
-  spares into six of the cluster's seven collars. At boot (cluster 0, collar 2, 40 records of an
-  absent cluster ahead of slot 2, seed 833) the cluster is released with no
-  chain error. The entries at zero stages, at one stage each way and the
-  boot entry at four stages are listed in ``known_failures.list``. At four
-  stages the CHAIN_DATA writes are about 36 cycles apart, and no data passes
-  the stream rules of this chain, so enable_pause1_s4 passes.
 - **diag_live.** The test reads the newest log entry over APB while the
   log fills, and clears the log once DIAG_COUNT reaches 60 to 140. It asks
   for more than ten such reads. With seeds 213 (no stages) and 214 (four
