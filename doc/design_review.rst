@@ -305,3 +305,115 @@ RTL.
      - specification
      - The Integration section now says which mismatches are seen.
      - not applicable
+
+
+Review of the abort time-out and the paced chain load
+-----------------------------------------------------
+
+The answer time-out that now covers the UP_DONE of an aborted group, with
+the cluster's bound LINK_ABORT_MAX, and the paced boot load (LCH_OPEN_PACED,
+with the length check moved onto LCH_OPEN) were reviewed from the
+requirements and the specification alone, without the RTL.
+
+We found no fault when ABORT crosses UP_DONE, when a cluster reset ends
+just before, in or just after the cycle of the time-out, when the hub is
+reset during the wait, or when START follows the time-out. The abort bound
+recomputes to 88 cycles behind a full diagnosis buffer plus one cycle per
+single-beat answer (at most about six RESULT reads fit in that time), so the hub
+takes the UP_DONE within 136 cycles at four stages each way, inside the 138
+its checker allows. We worked a collar with chain_en_i stuck at 0 or 1 at
+the first, a middle and the last position through segments of 1 to 66 bits.
+With shifts exactly two cycles apart the faulty segment always looks at
+least one bit short, or loses every bit when it is first and of odd length,
+so every length check, every paced load and the second load fail whatever
+data follows the marker. We found no fault in the fuse read-outs or in a
+reset during shifting followed by a reboot. The faults are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - AR-1
+     - Cluster 1 is reset alone during a run and comes back. Its UP_READY is
+       on link_up_valid in cycle R, and the port sends the whole program
+       (81 beats) from R+4 to about R+84. Power frees and the scheduler
+       launches a group to cluster 1 in R+10, and ABORT completes in
+       t = R+11. DN_LAUNCH waits behind the program until about R+85, so
+       DN_ABORT, which must follow it, is on link_dn_valid in about R+87.
+       The Abort section promises it by t+4 (R+15), and its cmd_o bound of
+       t+Sd+9 rests on that.
+     - specification
+     - Open. We would have the port complete a launch it has not sent yet
+       with every lane ABORTED and send neither message. Otherwise the
+       Abort section must count both bounds from DN_LAUNCH's last beat when
+       the launch waits for the program copy.
+     - not covered. A test needs a cluster reset in mid-run, a launch
+       behind the program copy and an ABORT in that window.
+   * - AR-2
+     - Cluster 1 is held in reset from before its group's launch, as in
+       abort_held_bound. DN_ABORT is on link_dn_valid in cycle s, and
+       software reads RESULT[1][0], whose request the port takes in
+       s+2,000. The count started at s, so the read is refused in about
+       s+8,191 after about 6,200 wait states. The wait-state table for an
+       access to a cluster already held in reset gives LINK_TIMEOUT + 6
+       (8,198), and the answer time-out rule says a request with no answer
+       after it is refused LINK_TIMEOUT cycles after it is taken.
+     - specification
+     - Open. Both places should say that an answer already owed (the
+       UP_DONE of an aborted group, or a chain command of another owner)
+       shortens the wait by the cycles it has already been owed.
+     - not covered. link_timeout reads RESULT with no aborted group owed.
+   * - AR-3
+     - Cluster reset alone says that a group launched to a cluster held in
+       reset waits until the reset ends or until a RESULT read or a chain
+       write to that cluster meets the time-out. A chain write during a
+       run is refused at once with PSLVERR, so no chain write can end that
+       wait.
+     - specification
+     - Open. Drop the chain write from that sentence.
+     - not applicable
+   * - AR-4
+     - 1,024 memories of 66-bit segments, one type, a fuse array answering
+       in four cycles and 150 records in four passes, of which 60 name
+       slot 1 (two rows in each of 30 clusters). At one read every five
+       cycles a record of 24 bits takes about 3.75 cycles, so the 164
+       cycles of the marker and slot 0 read about 43 of them. Slot 1
+       waits, the paced load fails its pace rule, and every chain is
+       loaded a second time after LCH_OPEN. That adds the length check of
+       2L+36 = 4,260 cycles and a whole load of about 4,270, so
+       repair-done comes after about 13,600 cycles instead of 6,000. The
+       known-issues entry for the second load gives about one and a half
+       times a paced boot, where this case is about 2.7 times.
+     - high
+     - Open. A slot of m bits can take about m/2 records while the slot
+       before it shifts. The lead decides whether the loader must avoid
+       the second load for every image of 150 records, or the
+       specification states that limit and the boot time beyond it. The
+       known-issues figure needs correcting in either case.
+     - unit_boot paced runs a second load on the small bench and does not
+       check its time. Nothing runs it at 66-bit segments.
+   * - AR-5
+     - 1,023 memories of a 66-bit type (8,192 words, mux 4, four spare
+       rows, two spare columns) and one memory without spares at index 0
+       of cluster 5, so cluster 5 has a one-bit pad slot and a chain of
+       2,047 bits while the other clusters have 2,112. A slot is shorter
+       than 16 bits and the slots differ between clusters, so every chain
+       is opened with LCH_OPEN. The 2,112-bit clusters answer 4,260
+       cycles after their clear, the marker starts at about cycle 4,350,
+       and the 2,128 shifts and the update bring repair-done to about
+       8,600 cycles, against 6,000. Any mix of two segment lengths behaves
+       the same. Before the change this layout booted in about 5,000
+       cycles.
+     - high
+     - Open. We see no fix within the 4-kbit staging that keeps both the
+       check and the budget for such layouts. One way is to pace each
+       cluster's own stream so that no cluster idles in a short slot. The
+       lead decides, and otherwise the specification names the layouts
+       that meet 6,000 cycles.
+     - not covered. unit_boot budget_1 and budget_2 use one segment
+       length, and the full-size layout's chains are 879 bits.
