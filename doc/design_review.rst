@@ -380,7 +380,7 @@ reset during shifting followed by a reboot. The faults are below.
    * - AR-4
      - 1,024 memories of 66-bit segments, one type, a fuse array answering
        in four cycles and 150 records in four passes, of which 60 name
-       slot 1 (two rows in each of 30 clusters). At one read every five
+       slot 1 (two spare rows of memory 30 in each of 30 clusters). At one read every five
        cycles a record of 24 bits takes about 3.75 cycles, so the 164
        cycles of the marker and slot 0 read about 43 of them. Slot 1
        waits, the paced load fails its pace rule, and every chain is
