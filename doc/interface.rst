@@ -669,9 +669,10 @@ The answer time-out of step 5 works as follows.
 - Every UP_RESULT, UP_CHAIN, UP_DONE or upstream chain bit restarts the
   count at zero, and so does a cycle in which nothing is owed.
 - When the count reaches LINK_TIMEOUT, the port acts as at an UP_HELLO in
-  that cycle. A request taken in cycle t, with no answer of any kind
-  after it, is refused in cycle t + LINK_TIMEOUT, and the next DN_SYNC is
-  on link_dn_valid two cycles later.
+  that cycle. A request taken in cycle t, with nothing owed before it and
+  no answer of any kind after it, is refused in cycle t + LINK_TIMEOUT, and
+  the next DN_SYNC is on link_dn_valid two cycles later. With an older
+  answer still owed, the count started by that one ends the wait sooner.
 
 A live cluster never meets the time-out, for these reasons.
 
@@ -895,10 +896,10 @@ another. The receiver acts on the joined message until its own reset comes,
 or the message belongs to an earlier session and is cleaned up by the next
 DN_SYNC.
 
-The model leaves out the answer time-out (tested by link_timeout and
-abort_held_bound), whose
-action is that of an UP_HELLO on a ready link and which no cluster out of
-reset meets. It also leaves out the program copy (DN_ELEM, DN_BG,
+The model takes the answer time-out as a step the hub may make at any time
+while the cluster is in reset, because no cluster out of reset meets it,
+and leaves out its cycle count (tested by link_timeout, abort_held_bound
+and abort_in_reset). It also leaves out the program copy (DN_ELEM, DN_BG,
 DN_SECTIONS, tested by link_program), DN_CLEAR, DN_MARK and DN_RELEASE,
 message contents, messages
 longer than two beats (UP_DIAG has two), writes longer than one chain bit,
@@ -2127,7 +2128,11 @@ waits for its answer, the access ends at once with PSLVERR.
 
 An access to a cluster that is already held in reset when the access starts
 ends at the answer time-out of `Link start and resets`_. Its wait states
-then do not depend on the link stages.
+then do not depend on the link stages. The table gives them for an access
+that finds no other answer of that cluster owed. When one is already owed
+(the UP_DONE of an aborted group, for example), the time-out counts from
+that earlier request, and the wait is shorter by the cycles it has already
+been owed.
 
 .. list-table::
    :header-rows: 1
@@ -2508,6 +2513,11 @@ same run started from idle.
 The abort travels to each cluster as DN_ABORT. If the ABORT write completes
 (PREADY high) in cycle t, DN_ABORT is on link_dn_valid of every cluster with
 a running group by cycle t+4 (t+3 unless the group was launched in cycle t).
+A DN_ABORT always follows its group's DN_LAUNCH. After a cluster reset the
+port sends the whole program before any launch, so a launch queued behind
+that copy is still in the port at cycle t, and then its DN_ABORT follows
+the last beat of DN_LAUNCH and both bounds of this paragraph count from
+that beat instead of t.
 With Sd stages on the cluster's downstream link, test operations continue on
 that cluster's cmd_o through cycle t+Sd+8 at most and none appears from
 cycle t+Sd+9 on (see `Cluster timing`_).
@@ -2608,8 +2618,8 @@ at once, and the port sends DN_SYNC every LINK_RETRY cycles until the
 cluster answers after its reset.
 
 A group launched to a cluster held in reset waits, with its power
-reserved, until the reset ends or a RESULT read or chain write to that
-cluster meets the time-out. ABORT also ends it, because the group's UP_DONE
+reserved, until the reset ends or a RESULT read of that cluster meets the
+time-out (chain writes are refused during a run). ABORT also ends it, because the group's UP_DONE
 is owed from its DN_ABORT (see the answer time-out in `Link start and
 resets`_). The group then completes with every lane ABORTED and the aborted
 run ends.
