@@ -353,10 +353,10 @@ reset during shifting followed by a reboot. The faults are below.
        The Abort section promises it by t+4 (R+15), and its cmd_o bound of
        t+Sd+9 rests on that.
      - specification
-     - Open. We would have the port complete a launch it has not sent yet
-       with every lane ABORTED and send neither message. Otherwise the
-       Abort section must count both bounds from DN_LAUNCH's last beat when
-       the launch waits for the program copy.
+     - The Abort section now counts both bounds from the last beat of
+       DN_LAUNCH when the launch is still behind the program copy at the
+       ABORT. That rule comes from the port's message order as specified
+       and has not been checked in simulation.
      - not covered. A test needs a cluster reset in mid-run, a launch
        behind the program copy and an ABORT in that window.
    * - AR-2
@@ -369,9 +369,8 @@ reset during shifting followed by a reboot. The faults are below.
        (8,198), and the answer time-out rule says a request with no answer
        after it is refused LINK_TIMEOUT cycles after it is taken.
      - specification
-     - Open. Both places should say that an answer already owed (the
-       UP_DONE of an aborted group, or a chain command of another owner)
-       shortens the wait by the cycles it has already been owed.
+     - Both places now say that an answer already owed shortens the
+       wait by the cycles it has been owed.
      - not covered. link_timeout reads RESULT with no aborted group owed.
    * - AR-3
      - Cluster reset alone says that a group launched to a cluster held in
@@ -380,7 +379,7 @@ reset during shifting followed by a reboot. The faults are below.
        run is refused at once with PSLVERR, so no chain write can end that
        wait.
      - specification
-     - Open. Drop the chain write from that sentence.
+     - The sentence now names the RESULT read only.
      - not applicable
    * - AR-4
      - 1,024 memories of 66-bit segments, one type, a fuse array answering
