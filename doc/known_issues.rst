@@ -140,10 +140,10 @@ Checks not in CI yet
 - **Boot with a second load.** A paced load that has to wait for its
   records, for example from a slow fuse array or with many records in one
   slot, fails by the pace rule and is loaded again after LCH_OPEN. The
-  repairs are right, but such a boot takes about one and a half times as
-  long as a paced one and can pass the 6,000 cycles that the requirement
-  sets for a fuse array answering in four cycles. unit_boot paced runs
-  this case on 12 boots of the small bench.
+  repairs are right, but the boot then pays the length check and a whole
+  second load. unit_boot paced runs this case on 12 boots of the small
+  bench and does not check its time. See boot time for some layouts under
+  Targets missed for a case with a fuse array answering in four cycles.
 - **Acceptance run with fuses.** make accept runs the 2,000 chips of the
   build with fuses (small_full.accept.list), where each chip programs a
   pass, decodes the image, reboots and re-tests. A partial run flagged
@@ -222,6 +222,26 @@ Checks not in CI yet
 Targets missed
 --------------
 
+- **Boot time for some layouts.** The 6,000-cycle boot is met at the
+  full-size layout of the testbench (3,713 cycles, see boot time at 1,024
+  memories), but by our reasoning, not by simulation, two kinds of layout
+  miss it since chains are opened with a length check or paced:
+
+  - Every chain is opened with LCH_OPEN when a slot is shorter than 16 bits
+    or the slots differ between clusters. With 1,023 memories of 66-bit
+    segments and one memory without spares, the length check of the
+    2,112-bit chains takes 4,260 cycles before the marker, and repair-done
+    comes at about 8,600 cycles. Plain opens booted this layout in about
+    5,000.
+  - At one type of 66-bit segments, with 60 of the 150 records in slot 1,
+    the records of slot 1 are not read in time, every paced load fails its
+    pace rule, and the second load brings repair-done to about 13,600
+    cycles.
+
+  A fix would pace each cluster's stream on its own, so that no cluster
+  idles in a short slot, and read a slot's records well ahead of it. It is
+  not built. unit_boot budget_1 and budget_2 (4,979 and 4,973 cycles) use
+  one segment length and no crowded slot.
 - **Cluster layout.** make pnr-cluster lays out tj_cluster whole at two
   memories, with its four analyzers placed as macros of the tj_bira layout
   (routed up to M5 under its own ring, see the README). It has not
