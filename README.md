@@ -147,7 +147,7 @@ direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,340 against 5,120 cycles) | `make test` (test_time) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,499 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,293 against 68,438 cycles) | `make test` (test_time) |
-| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 3,713 cycles at the top level, with a length check on every chain (0 and 4 stages not repeated since); 4,979 and 4,973 cycles in the loader's unit testbench with 66-bit segments and paced loads | `make test` (fullsize_full boot_accept_s2, unit_boot budget_1, budget_2) |
+| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 3,713 cycles at the top level, with a length check on every chain (0 and 4 stages not repeated since); 4,979 and 4,973 cycles in the loader's unit testbench with 66-bit segments and paced loads; by reasoning about 8,600 cycles with mixed slot lengths and 13,600 with a crowded slot (not met, see the known issues) | `make test` (fullsize_full boot_accept_s2, unit_boot budget_1, budget_2) |
 | Boot staging | at most 4 kbit | 2,991 bits of fuse data at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.6% of lines (4,533 of 4,549), 98.4% of branches (1,874 of 1,905) | `make coverage` |
@@ -160,6 +160,7 @@ direction.
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
+| Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 66 s on two threads | `make model` (outside CI) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 15 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, tj_sched and tj_regs not finished (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 42 min 41 s for a clean clone of f77a8ec while layout jobs ran beside it with eight to ten threads (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; about 85 minutes estimated for f77a8ec, which adds the chain proof's enable task and 33 tests (see the known issues) | `.ci/run` |
