@@ -2471,7 +2471,8 @@ Code Name             Cause
 0    ERR_NONE         No error since the last clear
 1    ERR_BUSY         START while a run, boot or fuse operation is busy
 2    ERR_CONFIG       Invalid type entry or march program at START
-3    ERR_CHAIN        Marker not found at the computed chain length
+3    ERR_CHAIN        Length check failed, or marker not found at the computed
+                      chain length
 4    ERR_FUSE_FULL    Fuse pass does not fit, or four passes already present
 5    ERR_FUSE_BIT     Fuse bit refused or read back wrong
 6    ERR_FUSE_CRC     Pass with a bad CRC found at boot
@@ -2485,7 +2486,7 @@ ERROR keeps the first code recorded since it was last cleared, and later
 codes are dropped. Codes also come from the fuse controller, the loader and
 the link ports, independently of the access being served. When several
 arrive in one cycle, the one kept is, in this order, the code of the access
-being served, ERR_CHAIN of an APB UPDATE, ERR_LINK of an access whose link
+being served, ERR_CHAIN of an APB OPEN or UPDATE, ERR_LINK of an access whose link
 was lost, then the fuse controller's, the loader's and the link ports'.
 
 
