@@ -17,10 +17,18 @@ module tb_boot;
     return map;
   endfunction
 
+  // Type 0 everywhere but memory 0 of cluster 5, which has type 1 alone.
+  function automatic logic [MAP_W-1:0] lone_map();
+    logic [MAP_W-1:0] map;
+    map = '0;
+    map[(5*MAX_MEMS+0)*TYPE_W+:TYPE_W] = TYPE_W'(1);
+    return map;
+  endfunction
+
   logic clk;
-  bit   finished[3];
-  int   errors  [3];
-  int   checks  [3];
+  bit   finished[4];
+  int   errors  [4];
+  int   checks  [4];
 
   tb_boot_bench #(
       .LABEL     ("small"),
@@ -58,6 +66,18 @@ module tb_boot;
       .checks  (checks[2])
   );
 
+  tb_boot_bench #(
+      .LABEL     ("mixed"),
+      .N_CLUSTERS(MAX_CLUSTERS),
+      .N_MEMS    (MAX_MEMS),
+      .TYPE_MAP  (lone_map())
+  ) bench_mixed (
+      .clk     (clk),
+      .finished(finished[3]),
+      .errors  (errors[3]),
+      .checks  (checks[3])
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -73,7 +93,7 @@ module tb_boot;
     void'($urandom(seed));
     fork
       begin
-        wait (finished[0] && finished[1] && finished[2]);
+        wait (finished[0] && finished[1] && finished[2] && finished[3]);
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -81,8 +101,8 @@ module tb_boot;
         $fatal(1, "watchdog");
       end
     join_any
-    total_errors = errors[0] + errors[1] + errors[2];
-    total_checks = checks[0] + checks[1] + checks[2];
+    total_errors = errors.sum();
+    total_checks = checks.sum();
     $display("%s: %0d checks, %0d errors (seed %0d)", name, total_checks, total_errors, seed);
     if (total_errors == 0 && total_checks > 0) begin
       $display("TEST PASSED: %s", name);
@@ -90,7 +110,7 @@ module tb_boot;
     end else begin
       $display(
           "TEST FAILED: %s (%s)", name,
-          total_errors == 0 ? "no checks ran" : bench_small.first_error != "" ? bench_small.first_error : bench_tiny.first_error != "" ? bench_tiny.first_error : bench_full.first_error);
+          total_errors == 0 ? "no checks ran" : bench_small.first_error != "" ? bench_small.first_error : bench_tiny.first_error != "" ? bench_tiny.first_error : bench_full.first_error != "" ? bench_full.first_error : bench_mixed.first_error);
       $fatal(1, "failed");
     end
   end

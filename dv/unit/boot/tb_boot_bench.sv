@@ -719,6 +719,52 @@ module tb_boot_bench
     end
   endfunction
 
+  // Budget layout with one memory without spares (memory 0 of cluster 5), so
+  // that cluster has a one-bit pad slot and a chain of 2,047 bits.
+  function automatic void setup_mixed();
+    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
+    layout.widest_types();
+    layout.types[1].spare_rows = 3'd0;
+    layout.types[1].spare_cols = 2'd0;
+    default_links(2);
+    fuse_latency = 4;
+    fuse_stall_pct = 0;
+    reset_at = -1;
+    plans.delete();
+    overlong = 1'b0;
+    foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
+  endfunction
+
+  // Budget layout with 60 of the 150 records in slot 1, two spare rows of
+  // memory 30 in each of clusters 0 to 29, and the rest outside slot 1.
+  function automatic void setup_crowded();
+    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
+    layout.widest_types();
+    default_links(2);
+    fuse_latency = 4;
+    fuse_stall_pct = 0;
+    reset_at = -1;
+    plans.delete();
+    overlong = 1'b0;
+    foreach (per_pass[p]) begin
+      pass_plan_t plan;
+      bit taken[string];
+      plan.flip = -1;
+      for (int k = p; k < 60; k += MAX_PASSES)
+      plan.records.push_back('{cluster: k / 2, mem: N_MEMS - 2, col: 0, spare: k % 2,
+                             addr: $urandom_range(0, 2047)});
+      while (plan.records.size() < per_pass[p]) begin
+        boot_record_t r = random_record();
+        string name = $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
+        if (r.mem == N_MEMS - 2 || taken.exists(name)) continue;
+        taken[name] = 1'b1;
+        plan.records.push_back(r);
+      end
+      sort_records(plan.records, N_MEMS);
+      plans.push_back(plan);
+    end
+  endfunction
+
   // Many records on few memories, so the fuse reads outweigh the shifts.
   function automatic void setup_dense();
     layout.widest_types();
@@ -759,6 +805,7 @@ module tb_boot_bench
       "small:dense": cases = 1;
       "small:paced": cases = 12;
       "full:budget": cases = 1;
+      "mixed:budget_mixed", "full:budget_crowded": cases = 1;
       default: cases = 0;
     endcase
 
@@ -773,6 +820,8 @@ module tb_boot_bench
         "reset":  setup_reset();
         "edges":  setup_edges(n);
         "dense":  setup_dense();
+        "budget_mixed": setup_mixed();
+        "budget_crowded": setup_crowded();
         "paced": begin
           setup_paced(n);
           if (n % 3 == 2) faulty[victim] = 1'b1;
@@ -792,7 +841,21 @@ module tb_boot_bench
         $display("%s dense: first shift in cycle %0d, last in cycle %0d", LABEL, first_shift,
                  last_shift);
       end
-      if (name == "budget") begin
+      if (name == "budget_mixed") begin
+        check(layout.seg_len(5, 0) == 1 && layout.chain_len(5) == 2047, $sformatf(
+              "cluster 5 chain of %0d bits, expected 2,047", layout.chain_len(5)));
+        for (int c = 0; c < clusters; c++)
+        if (c != 5)
+          check(layout.chain_len(c) == 2112, $sformatf(
+                "cluster %0d chain of %0d bits, expected 2,112", c, layout.chain_len(c)));
+      end
+      if (name == "budget_crowded") begin
+        int crowded = 0;
+        foreach (plans[p])
+        foreach (plans[p].records[k]) if (plans[p].records[k].mem == N_MEMS - 2) crowded++;
+        check(crowded == 60, $sformatf("%0d records in slot 1, expected 60", crowded));
+      end
+      if (name == "budget" || name == "budget_mixed" || name == "budget_crowded") begin
         check(records_total == 150, $sformatf("%0d records in the budget image", records_total));
         check(boot_cycles <= budget_cycles, $sformatf(
               "repair-done after %0d cycles, budget %0d", boot_cycles, budget_cycles));
@@ -804,9 +867,15 @@ module tb_boot_bench
         $display(
             "%s budget: first shift in cycle %0d, last in cycle %0d (%0d cycles spent in shifting)",
             LABEL, first_shift, last_shift, last_shift - first_shift + 1);
-        for (int c = 0; c < clusters; c++)
-          check(opens[c] == 1, $sformatf("cluster %0d opened %0d times, the paced load was not kept", c,
-                                         opens[c]));
+        if (name == "budget") begin
+          for (int c = 0; c < clusters; c++)
+          check(opens[c] == 1, $sformatf(
+                "cluster %0d opened %0d times, the paced load was not kept", c, opens[c]));
+        end else begin
+          int reopened = 0;
+          for (int c = 0; c < clusters; c++) if (opens[c] > 1) reopened++;
+          $display("%s %s: %0d chains opened more than once", LABEL, name, reopened);
+        end
       end
     end
 
