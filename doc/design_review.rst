@@ -399,8 +399,9 @@ reset during shifting followed by a reboot. The faults are below.
        the second load for every image of 150 records, or the
        specification states that limit and the boot time beyond it. The
        known-issues figure needs correcting in either case.
-     - unit_boot paced runs a second load on the small bench and does not
-       check its time. Nothing runs it at 66-bit segments.
+     - unit_boot budget_crowded, a known failure. It measured 13,617
+       cycles, with every chain loaded twice. unit_boot paced runs a
+       second load on the small bench and does not check its time.
    * - AR-5
      - 1,023 memories of a 66-bit type (8,192 words, mux 4, four spare
        rows, two spare columns) and one memory without spares at index 0
@@ -419,5 +420,5 @@ reset during shifting followed by a reboot. The faults are below.
        cluster's own stream so that no cluster idles in a short slot. The
        lead decides, and otherwise the specification names the layouts
        that meet 6,000 cycles.
-     - not covered. unit_boot budget_1 and budget_2 use one segment
-       length, and the full-size layout's chains are 879 bits.
+     - unit_boot budget_mixed, a known failure. It measured 8,589
+       cycles, with the first shift in cycle 4,320.

@@ -224,19 +224,23 @@ Targets missed
 
 - **Boot time for some layouts.** The 6,000-cycle boot is met at the
   full-size layout of the testbench (3,713 cycles, see boot time at 1,024
-  memories), but by our reasoning, not by simulation, two kinds of layout
-  miss it since chains are opened with a length check or paced:
+  memories), but two kinds of layout miss it since chains are opened with
+  a length check or paced. Both were measured with make test (unit_boot,
+  150 records in four passes, fuse answer in four cycles, two link stages),
+  and every repair register still equals the model's:
 
   - Every chain is opened with LCH_OPEN when a slot is shorter than 16 bits
     or the slots differ between clusters. With 1,023 memories of 66-bit
-    segments and one memory without spares, the length check of the
-    2,112-bit chains takes 4,260 cycles before the marker, and repair-done
-    comes at about 8,600 cycles. Plain opens booted this layout in about
-    5,000.
-  - At one type of 66-bit segments, with 60 of the 150 records in slot 1,
-    the records of slot 1 are not read in time, every paced load fails its
-    pace rule, and the second load brings repair-done to about 13,600
-    cycles.
+    segments and one memory without spares (memory 0 of cluster 5), the
+    length check of the 2,112-bit chains delays the first shift to cycle
+    4,320, and repair-done comes after 8,589 cycles (unit_boot
+    budget_mixed, seed 10). Plain opens booted this layout in about 5,000
+    by our reasoning, which has not been simulated.
+  - At one type of 66-bit segments, with 60 of the 150 records in slot 1
+    (two spare rows of memory 30 in each of clusters 0 to 29), the records
+    of slot 1 are not read in time, every paced load of the 32 chains fails
+    its pace rule, and the second load brings repair-done to 13,617 cycles
+    (unit_boot budget_crowded, seed 11).
 
   A fix would pace each cluster's stream on its own, so that no cluster
   idles in a short slot, and read a slot's records well ahead of it. It is
