@@ -29,6 +29,7 @@ package tb_tests_pkg;
 `include "tb_tests_timeout.svh"
 `include "tb_tests_abort_reset.svh"
 `include "tb_tests_enable_pause.svh"
+`include "tb_tests_abort_copy.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -53,6 +54,8 @@ package tb_tests_pkg;
       test = create_abort_reset_test(name);
       if (test != null) return test;
       test = create_enable_pause_test(name);
+      if (test != null) return test;
+      test = create_abort_copy_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
