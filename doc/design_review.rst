@@ -357,8 +357,8 @@ reset during shifting followed by a reboot. The faults are below.
        DN_LAUNCH when the launch is still behind the program copy at the
        ABORT. That rule comes from the port's message order as specified
        and has not been checked in simulation.
-     - not covered. A test needs a cluster reset in mid-run, a launch
-       behind the program copy and an ABORT in that window.
+     - abort_after_copy, which does not reach the case on the current
+       design (see Known issues, Test failures)
    * - AR-2
      - Cluster 1 is held in reset from before its group's launch, as in
        abort_held_bound. DN_ABORT is on link_dn_valid in cycle s, and

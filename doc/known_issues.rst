@@ -482,3 +482,25 @@ Test failures
   the cut made by the clear and the log afterwards all match the model, so
   this is the test's own demand on its polling rate. Both entries are
   listed in ``known_failures.list``.
+
+- **abort_after_copy.** The test resets cluster 1 alone while cluster 0
+  runs a long group that keeps cluster 1's memories waiting for power. It
+  times the reset from a reference run so that cluster 1's link is ready
+  again about 30 cycles before that group's power is released. The
+  reference run launches to cluster 1 28 cycles after cluster 0's UP_DONE
+  (seed 841, no stages) or 31 cycles after it (seed 842, four stages). We
+  expected the same launch in the run with the reset, queued behind the
+  81-beat program copy, and wrote ABORT as soon as POWER showed it. In the
+  run with the reset, cluster 0's UP_DONE comes in the same cycle after
+  START, but the launch comes about 80 cycles later than planned, after
+  all 81 copy beats. With seed 841 the UP_READY is at cycle 32,988 and the
+  planned launch at 33,017. POWER first shows the group in the read that
+  completes in 33,095, DN_LAUNCH is on link_dn_valid in 33,095 and 33,096,
+  ABORT completes in 33,101 and DN_ABORT follows in 33,104. With seed 842
+  the UP_READY is at 33,149, DN_LAUNCH at 33,256 and 33,257, the ABORT
+  completes in 33,267 and DN_ABORT follows in 33,270. The test therefore never reaches the case
+  of the Abort section in which DN_ABORT follows a queued DN_LAUNCH, and
+  it fails with "case not reached". The bounds of that case are still
+  unchecked in simulation. The specification does not say whether the
+  scheduler may hold a launch to a cluster until its program copy has
+  left. Both entries are listed in ``known_failures.list``.

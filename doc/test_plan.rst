@@ -184,6 +184,16 @@ real-power check at the collars runs in every test.
        checks ERR_LINK, the fault bit, the status word of a lost group, zero power, cluster 0's
        results against the model, a link that comes back without another error, and a checked run
        afterwards.
+   * - abort_after_copy
+     - small
+     - Cluster 1 is reset alone while cluster 0 runs a long group that keeps cluster 1's memories
+       waiting for power. The reset is timed from a reference run so that the launch to cluster 1
+       is queued behind the program copy when ABORT completes. DN_ABORT must follow the last beat of
+       DN_LAUNCH by one to four cycles, and no operation may reach cluster 1's memories after that
+       beat plus Sd + 9 cycles. The run must end with every cluster 1 memory ABORTED and its repair
+       port empty, zero power, and no ERR_LINK or lost link beyond the one recorded at the reset's
+       UP_HELLO. The long memory is checked against the model, and a checked run follows. It runs
+       with no stages and with four stages each way.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
