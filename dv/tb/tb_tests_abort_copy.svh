@@ -21,6 +21,7 @@ class test_abort_after_copy extends tb_link_test;
     int ready_latency;
 
     process::self().srandom(env.seed);
+    stop_at_failure = 0;
     for (int m = 2; m <= 5; m++) copied.push_back(tb_env::number(cluster, m));
     env.fault_map(long_mem).clear();
     foreach (copied[k]) random_faults(copied[k]);
@@ -35,7 +36,6 @@ class test_abort_after_copy extends tb_link_test;
     $display("[%0d] abort_after_copy: UP_READY %0d cycles after the reset ends, cluster %0d launch %0d cycles after START",
              cycle, ready_latency, cluster, launch_offset);
     reset_run(launch_offset, ready_latency);
-    if (env.failures != 0) return;
 
     // RUN AFTERWARDS
     env.apb.write(REG_ERROR, 32'h0);
@@ -166,23 +166,26 @@ class test_abort_after_copy extends tb_link_test;
     end
     $display("[%0d] reset released %0d, UP_HELLO handled by %0d, UP_READY %0d, ABORT done %0d, DN_LAUNCH %0d to %0d after %0d copy beats",
              cycle, released, hello, ready_at, aborted, found ? first_beat : 0, found ? last_beat : 0, copy_beats);
+    foreach (tb_link_pkg::aborts_at[cluster][k])
+      if (tb_link_pkg::aborts_at[cluster][k] >= started) $display("DN_ABORT in %0d", tb_link_pkg::aborts_at[cluster][k]);
+
+    // Without a queued launch the bounds below do not apply. The checks of the end of the run
+    // still follow, so one failing case reports them all.
     if (!found || last_beat < aborted || ready_at > aborted) begin
-      foreach (tb_link_pkg::aborts_at[cluster][k])
-        if (tb_link_pkg::aborts_at[cluster][k] >= started) $display("DN_ABORT in %0d", tb_link_pkg::aborts_at[cluster][k]);
       env.fail($sformatf("case not reached: ABORT done in %0d, UP_READY in %0d, DN_LAUNCH to cluster %0d %s", aborted,
                          ready_at, cluster, found ? $sformatf("ended in %0d", last_beat) : "not sent"));
-      return;
-    end
-
-    // DN_ABORT follows the last beat of DN_LAUNCH by at most four cycles
-    env.check(tb_link_pkg::aborts_at[cluster].size() == aborts + 1, $sformatf(
-              "%0d DN_ABORT sent to cluster %0d after the ABORT, expected one",
-              tb_link_pkg::aborts_at[cluster].size() - aborts, cluster));
-    if (tb_link_pkg::aborts_at[cluster].size() > aborts) begin
-      sent = tb_link_pkg::aborts_at[cluster][aborts];
-      env.check(sent > last_beat && sent <= last_beat + 4, $sformatf(
-                "DN_ABORT in cycle %0d, last DN_LAUNCH beat in %0d, expected from %0d to %0d", sent, last_beat,
-                last_beat + 1, last_beat + 4));
+      if (!found || last_beat < aborted) last_beat = aborted;
+    end else begin
+      // DN_ABORT follows the last beat of DN_LAUNCH by at most four cycles
+      env.check(tb_link_pkg::aborts_at[cluster].size() == aborts + 1, $sformatf(
+                "%0d DN_ABORT sent to cluster %0d after the ABORT, expected one",
+                tb_link_pkg::aborts_at[cluster].size() - aborts, cluster));
+      if (tb_link_pkg::aborts_at[cluster].size() > aborts) begin
+        sent = tb_link_pkg::aborts_at[cluster][aborts];
+        env.check(sent > last_beat && sent <= last_beat + 4, $sformatf(
+                  "DN_ABORT in cycle %0d, last DN_LAUNCH beat in %0d, expected from %0d to %0d", sent, last_beat,
+                  last_beat + 1, last_beat + 4));
+      end
     end
 
     // no test operation from the last beat + Sd + 9 on cmd_o, one cycle later at the memory port
