@@ -502,9 +502,10 @@ Test failures
   of the Abort section in which DN_ABORT follows a queued DN_LAUNCH, and
   it fails with "case not reached". The bounds of that case are still
   unchecked in simulation. The other checks of the test pass in both runs:
-  DN_ABORT within four cycles of the ABORT and no operation at the
-  memories after t+Sd+9, the end of the run, every cluster 1 memory
-  ABORTED with an empty repair port, no ERR_LINK after the one of the
-  reset's UP_HELLO, and the checked run that follows. The specification does not say whether the
+  no operation at the memories after t+Sd+9, the end of the run, every
+  cluster 1 memory ABORTED with an empty repair port, no ERR_LINK after
+  the one of the reset's UP_HELLO, and the checked run that follows. The
+  test checks the DN_ABORT cycle only in the case it aims at. The logs
+  show it three cycles after the ABORT in both runs. The specification does not say whether the
   scheduler may hold a launch to a cluster until its program copy has
   left. Both entries are listed in ``known_failures.list``.
