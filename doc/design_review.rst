@@ -353,12 +353,11 @@ reset during shifting followed by a reboot. The faults are below.
        The Abort section promises it by t+4 (R+15), and its cmd_o bound of
        t+Sd+9 rests on that.
      - specification
-     - The Abort section now counts both bounds from the last beat of
-       DN_LAUNCH when the launch is still behind the program copy at the
-       ABORT. That rule comes from the port's message order as specified
-       and has not been checked in simulation.
-     - not covered. A test needs a cluster reset in mid-run, a launch
-       behind the program copy and an ABORT in that window.
+     - The design never queues a launch behind the copy. The port takes
+       no launch for a cluster until its program copy has left, so the
+       launch in R+10 cannot happen, and the Abort section now says so.
+     - abort_after_copy (the launch waits for the copy, DN_ABORT by t+4,
+       no operation after t+Sd+9)
    * - AR-2
      - Cluster 1 is held in reset from before its group's launch, as in
        abort_held_bound. DN_ABORT is on link_dn_valid in cycle s, and

@@ -2515,10 +2515,9 @@ The abort travels to each cluster as DN_ABORT. If the ABORT write completes
 (PREADY high) in cycle t, DN_ABORT is on link_dn_valid of every cluster with
 a running group by cycle t+4 (t+3 unless the group was launched in cycle t).
 A DN_ABORT always follows its group's DN_LAUNCH. After a cluster reset the
-port sends the whole program before any launch, so a launch queued behind
-that copy is still in the port at cycle t, and then its DN_ABORT follows
-the last beat of DN_LAUNCH and both bounds of this paragraph count from
-that beat instead of t.
+port sends the whole program first, and its cluster takes no launch until
+the copy has left, so DN_LAUNCH follows its launch by one cycle and is
+never queued behind the copy when ABORT is written.
 With Sd stages on the cluster's downstream link, test operations continue on
 that cluster's cmd_o through cycle t+Sd+8 at most and none appears from
 cycle t+Sd+9 on (see `Cluster timing`_).
