@@ -1636,7 +1636,8 @@ The chain controller adds these rules:
 - An OPEN command while a chain is open starts a new load.
 - An OPEN that the cluster refuses because a group runs there (see
   `Cluster rules`_) opens no load. Its write completes without PSLVERR, and
-  CHAIN_CTRL.open reads 0 and CHAIN_CTRL.error reads 1 after it. A CHAIN_DATA
+  CHAIN_CTRL.open reads 0 and CHAIN_CTRL.error reads 1 after it, and ERROR
+  records ERR_CHAIN, as for a failed length check. A CHAIN_DATA
   write then shifts nothing, and START is not refused for it. Outside a run
   this happens only after a link fault, such as a DN_LAUNCH that the hub never
   sent.

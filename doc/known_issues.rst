@@ -190,27 +190,24 @@ Checks not in CI yet
   part of the design. tj_top with every option on has 126,763 cells even
   at two clusters of four memories, so the hub is laid out unit by unit
   through flat-port shells in ``syn/hub/``. tj_top itself holds no cell,
-  which make pnr checks first (top-wiring-min and top-wiring-full). Routed
-  clean at both corners:
-  tj_tap, tj_diag, tj_hub_chain with tj_hub_chain_mux, tj_hub_link,
-  tj_fuse, tj_boot, tj_sched_time, tj_sched_cmp and tj_sched_scan. Still
+  which make pnr checks first (top-wiring-min and top-wiring-full). The
+  README's layout table names the commit each block was laid out on. Still
   open:
 
-  - tj_regs (16,980 cells in synthesis) has not finished. Its run was
-    stopped by a mistake in our run queue, and the second run was still in
-    detailed routing when we stopped.
   - tj_sched whole has 71,204 cells when synthesized with its hierarchy
     kept, because each of its eight comparators keeps its full width, and
     36,060 when synthesized flat, where constant and narrow operands shrink
-    them. make pnr-sched takes it flat at two clusters of four memories. It
-    has not been run. tj_sched_scan was laid out with an empty type map,
-    not with tj_top's, so the scan as tj_top places it is laid out only
-    inside that flat tj_sched. The repair-done flop and the OR gates of the
-    chain owner and the link error are in tj_sched too, so they are also
-    laid out only there.
-  - The shift spacing changed tj_hub_chain, tj_boot and tj_fuse, and the
-    answer time-out changed tj_hub_link, after their layouts on 321f209.
-    They have not been laid out again.
+    them. make pnr-sched takes it flat at two clusters of four memories.
+    Its first run passed placement and clock tree synthesis and was killed
+    for memory in detailed routing (7,409 violations after the first pass,
+    5,469 in the first repair iteration, 9.8 GB), while other layouts and a
+    CI run shared the machine. The second run resumed at detailed routing
+    and had not finished at our stop. tj_sched_scan was laid out
+    with an empty type map, not with tj_top's, so the scan as tj_top places
+    it, and the repair-done flop and OR gates moved from tj_top into
+    tj_sched, are laid out only inside that flat tj_sched.
+  - tj_regs was laid out on c2fa9f3. One line of it changed since (a failed
+    APB OPEN now records ERR_CHAIN) and has not been laid out again.
 
   The full-size figures of tj_cluster, tj_top and tj_sched come from make
   synth only.
@@ -270,10 +267,10 @@ Targets missed
   The cluster's flow reads a stand-in for tj_bira
   (``syn/cluster/tj_bira_macro.sv``) because yosys-slang cannot keep a
   module with an interface port as a black box, and the stand-in must be
-  kept in step with the ports of tj_bira and its lane interface. Of the
-  other cluster units laid out alone, tj_cluster_link at 32 memories was
-  still in detailed routing when we stopped, and tj_cluster_diag has not
-  been run.
+  kept in step with the ports of tj_bira and its lane interface. The
+  cluster's other units are laid out alone (tj_cluster_link at 32 memories,
+  tj_cluster_diag, tj_cluster_rx, tj_rchain, and tj_group_seq with tj_march
+  below), so what is left unplaced is the cluster's own logic.
 
   The sequencer block (tj_group_seq and tj_march in one shell) stopped at
   pin placement while its shell had flat ports, because their 2,914 bits
@@ -365,6 +362,18 @@ Targets missed
 Weaknesses found by reasoning
 -----------------------------
 
+
+  A clean-clone ``.ci/run`` of ad32aa2 took 54 minutes 59 seconds on
+  eight cores, while three layout jobs of about five threads ran beside it
+  and a stray acceptance run held two more cores at its start. That run
+  had four unexpected results (meet_open_group at three entries, which
+  expected ERR_LINK where the refused OPEN now records ERR_CHAIN first, and
+  M24, which now survives unit_boot/random_1). Both were corrected in the
+  test list and the mutant table, checked by running those entries and the
+  row alone, and the whole run was not repeated. The two-core time was not
+  measured this time. The chain proof's enable task now takes about 53 s
+  (it took 908 s), the M03 proof adds 202 to 252 CPU seconds, and the
+  unit_boot bench now builds a second 1,024-memory instance.
 - **Lead of a plain load.** After a plain OPEN the length guarantee needs
   the hub's stream to start with the marker. Every hub path does so, but
   the cluster does not check the first 16 bits it is sent, so a hub fault

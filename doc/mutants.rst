@@ -52,7 +52,7 @@ row was redrawn. The rule on reset branches above was corrected after the first 
 ``draw.py`` does: it skips lines that test ``rst_n``, so M03 and M09 were drawn from reset
 branches.
 
-Two more rows now name a test other than the one they were drawn with:
+Three more rows now name a test other than the one they were drawn with:
 
 - M09 sets the collar's compare flag in reset. It survived ``one_cluster``, because the cluster
   drops the spurious failing word while no group runs. The collar does put that word on resp_o
@@ -64,6 +64,10 @@ Two more rows now name a test other than the one they were drawn with:
   cluster with a ready link refuses the OPEN, which happens when a group the hub never launched
   runs there. ``meet_open_group`` injects such a launch and fails on the open flag that the
   refused OPEN leaves set.
+
+- M24 widens the field a loader record covers by two bits, so a record that ends at the top of
+  its segment is refused. ``unit_boot/random_1`` killed it until the loader's paced loads were
+  added, and it has survived that test since. It fails ``unit_boot/faults``.
 
 M34 and M35 fail ``dr2_committed``, the test that M10 and M11 named. A row that survives its
 test and is not waived is in the known-issues list with its reason.

@@ -319,6 +319,7 @@ class test_meet_open_group extends tb_link_test;
     env.check(word[2:0] == 3'b100 && word[12:8] == 5'(cluster),
               $sformatf("CHAIN_CTRL 0x%08h after a refused OPEN, expected cluster %0d not busy, not open, error",
                         word, cluster));
+    expect_error(ERR_CHAIN, "an OPEN refused by a running group");
     env.apb.write(REG_CHAIN_DATA, 32'hFFFF_FFFF);
     env.check_waits("CHAIN_DATA write after a refused OPEN", 5);
     env.apb.read(REG_CHAIN_DATA, word);

@@ -161,9 +161,10 @@ direction.
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 66 s on two threads | `make model` (outside CI) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 15 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, tj_sched and tj_regs not finished (see the known issues) | `make pnr` |
-| CI time on eight cores | about 30 minutes | 42 min 41 s for a clean clone of f77a8ec while layout jobs ran beside it with eight to ten threads (not met, see the known issues) | `.ci/run` |
-| CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; about 85 minutes estimated for f77a8ec, which adds the chain proof's enable task and 33 tests (see the known issues) | `.ci/run` |
+| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived, in the targeted runs after the last CI run (that run: 31 killed, 1 proved, M24 survived its old test) | `make mutants` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 18 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, and tj_sched is not finished (see the known issues) | `make pnr` |
+| CI time on eight cores | about 30 minutes | 54 min 59 s for a clean clone of ad32aa2 while three layout jobs ran beside it (not met, see the known issues); that run had four unexpected results, fixed after it, and was not repeated on the final commit | `.ci/run` |
+| CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; not measured since (see the known issues) | `.ci/run` |
 
 ### Layout
 
@@ -179,8 +180,9 @@ flow's reports. A block must stay under 40,000 cells, so:
   its own power ring, and tj_cluster at two memories places four copies of
   it. The cluster layout has not completed: its latest run stopped in
   clock tree synthesis, where the hold repair could not place its buffers.
-  Of its smaller units tj_rchain, tj_cluster_rx and tj_link_pipe have been
-  laid out alone (see the known issues).
+  Of its smaller units tj_rchain, tj_cluster_rx, tj_cluster_link (at 32
+  memories), tj_cluster_diag and tj_link_pipe have been laid out alone (see
+  the known issues).
 - tj_group_seq and tj_march are laid out together. Their 2,914 port bits
   do not fit around a die of their size, so the shell
   (`syn/cluster/tj_seq_march_syn.sv`) loads every unit input from eight
@@ -210,27 +212,33 @@ included. The commit column names the RTL each figure was measured on.
 | tj_bira | alone, as a macro routed up to M5 | BC | 22,447 | 2,815 | 41% | +1,494 | +46.9 | 0 | 321f209 | `make pnr` (pnr-bira) |
 | tj_group_seq with tj_march | shift-lane shell, 18 pins | WC | 11,867 | 2,250 | 42% | +1,362 | +44.3 | 0 | 0576a00 | `make pnr` (pnr-sequencer) |
 | tj_group_seq with tj_march | shift-lane shell, 18 pins | BC | 11,867 | 2,250 | 42% | +1,744 | +27.6 | 0 | 0576a00 | `make pnr` (pnr-sequencer) |
-| tj_rchain | as built | WC | 732 | 87 | 44% | +1,673 | +64.1 | 0 | 389eb7a | `make pnr` (pnr-rchain) |
-| tj_rchain | as built | BC | 732 | 87 | 44% | +1,856 | +48.5 | 0 | 389eb7a | `make pnr` (pnr-rchain) |
+| tj_rchain | as built | WC | 794 | 95 | 43% | +1,724 | +51.8 | 0 | 281572f | `make pnr` (pnr-rchain) |
+| tj_rchain | as built | BC | 794 | 95 | 43% | +1,874 | +48.8 | 0 | 281572f | `make pnr` (pnr-rchain) |
 | tj_link_pipe | 4 stages | WC | 434 | 81 | 50% | +1,743 | +27.1 | 0 | 8e6a025 | `make pnr` (pnr-pipe) |
 | tj_link_pipe | 4 stages | BC | 434 | 81 | 50% | +1,883 | +33.6 | 0 | 8e6a025 | `make pnr` (pnr-pipe) |
 | tj_cluster_rx | as built | WC | 866 | 118 | 48% | +1,739 | +27.0 | 0 | 8e6a025 | `make pnr` (pnr-cluster_rx) |
 | tj_cluster_rx | as built | BC | 866 | 118 | 48% | +1,881 | +49.2 | 0 | 8e6a025 | `make pnr` (pnr-cluster_rx) |
+| tj_cluster_link | 32 memories | WC | 19,917 | 2,436 | 43% | +920 | +32.5 | 0 | 68e8617 | `make pnr` (pnr-cluster_link) |
+| tj_cluster_link | 32 memories | BC | 19,917 | 2,436 | 43% | +1,237 | +50.9 | 0 | 68e8617 | `make pnr` (pnr-cluster_link) |
+| tj_cluster_diag | as built | WC | 15,041 | 2,045 | 42% | +847 | +32.8 | 0 | c2fa9f3 | `make pnr` (pnr-cluster_diag) |
+| tj_cluster_diag | as built | BC | 15,041 | 2,045 | 42% | +1,441 | +43.5 | 0 | c2fa9f3 | `make pnr` (pnr-cluster_diag) |
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | WC | 5,186 | 4,673 | 42% | +1,471 | +40.4 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
-| tj_tap | 2 clusters | WC | 4,975 | 736 | 42% | +1,467 | +28.5 | 0 | 389eb7a | `make pnr` (pnr-tap) |
-| tj_tap | 2 clusters | BC | 4,975 | 736 | 42% | +1,744 | +25.4 | 0 | 389eb7a | `make pnr` (pnr-tap) |
+| tj_tap | 2 clusters | WC | 4,987 | 737 | 43% | +1,464 | +29.6 | 0 | c2fa9f3 | `make pnr` (pnr-tap) |
+| tj_tap | 2 clusters | BC | 4,987 | 737 | 43% | +1,740 | +26.4 | 0 | c2fa9f3 | `make pnr` (pnr-tap) |
 | tj_sched_cmp | as built | WC | 5,869 | 639 | 41% | +816 | +27.7 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_cmp | as built | BC | 5,869 | 639 | 41% | +1,476 | +43.4 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | WC | 7,821 | 890 | 42% | +883 | +43.2 | 0 | 321f209 | `make pnr` (pnr-sched_scan) |
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,821 | 890 | 42% | +1,500 | +34.9 | 0 | 321f209 | `make pnr` (pnr-sched_scan) |
-| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,875 | 230 | 43% | +1,231 | +60.0 | 0 | 321f209 | `make pnr` (pnr-hub_chain) |
-| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,875 | 230 | 43% | +1,383 | +53.3 | 0 | 321f209 | `make pnr` (pnr-hub_chain) |
-| tj_hub_link | as built | WC | 6,793 | 742 | 31% | +1,309 | +27.7 | 0 | 321f209 | `make pnr` (pnr-hub_link) |
-| tj_hub_link | as built | BC | 6,793 | 742 | 31% | +1,675 | +51.8 | 0 | 321f209 | `make pnr` (pnr-hub_link) |
-| tj_fuse | 2 clusters of 4 memories | WC | 9,730 | 1,251 | 41% | +1,218 | +38.8 | 0 | 321f209 | `make pnr` (pnr-fuse) |
-| tj_fuse | 2 clusters of 4 memories | BC | 9,730 | 1,251 | 41% | +1,351 | +46.9 | 0 | 321f209 | `make pnr` (pnr-fuse) |
-| tj_boot | 2 clusters of 4 memories | WC | 9,956 | 1,339 | 40% | +677 | +39.5 | 0 | 321f209 | `make pnr` (pnr-boot) |
-| tj_boot | 2 clusters of 4 memories | BC | 9,956 | 1,339 | 40% | +1,318 | +47.8 | 0 | 321f209 | `make pnr` (pnr-boot) |
+| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,880 | 230 | 43% | +1,211 | +61.0 | 0 | c2fa9f3 | `make pnr` (pnr-hub_chain) |
+| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,880 | 230 | 43% | +1,372 | +50.4 | 0 | c2fa9f3 | `make pnr` (pnr-hub_chain) |
+| tj_hub_link | as built | WC | 6,619 | 742 | 30% | +1,259 | +31.5 | 0 | 68e8617 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | BC | 6,619 | 742 | 30% | +1,680 | +44.8 | 0 | 68e8617 | `make pnr` (pnr-hub_link) |
+| tj_fuse | 2 clusters of 4 memories | WC | 9,716 | 1,246 | 41% | +1,218 | +28.5 | 0 | c2fa9f3 | `make pnr` (pnr-fuse) |
+| tj_fuse | 2 clusters of 4 memories | BC | 9,716 | 1,246 | 41% | +1,352 | +45.4 | 0 | c2fa9f3 | `make pnr` (pnr-fuse) |
+| tj_boot | 2 clusters of 4 memories | WC | 12,947 | 1,702 | 40% | +698 | +32.8 | 0 | 281572f | `make pnr` (pnr-boot) |
+| tj_boot | 2 clusters of 4 memories | BC | 12,947 | 1,702 | 40% | +1,331 | +47.7 | 0 | 281572f | `make pnr` (pnr-boot) |
 | tj_sched_time | as built | WC | 12,878 | 1,492 | 22% | +612 | +41.4 | 0 | 321f209 | `make pnr` (pnr-sched_time) |
 | tj_sched_time | as built | BC | 12,878 | 1,492 | 22% | +1,424 | +52.6 | 0 | 321f209 | `make pnr` (pnr-sched_time) |
+| tj_regs | 2 clusters of 4 memories | WC | 20,146 | 2,341 | 22% | +598 | +58.4 | 0 | c2fa9f3 | `make pnr` (pnr-regs) |
+| tj_regs | 2 clusters of 4 memories | BC | 20,146 | 2,341 | 22% | +1,164 | +50.4 | 0 | c2fa9f3 | `make pnr` (pnr-regs) |
