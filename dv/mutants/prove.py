@@ -27,6 +27,8 @@ def prove(row, tool, build, jobs):
     if not table.apply(row, work):
         return "line gone"
     shutil.copytree(ROOT / "rtl", work / "gold" / "rtl")
+    # the flat-port shells of syn/ serve as proof tops for units with interface ports
+    shutil.copytree(ROOT / "syn", work / "syn")
     # eqy runs its partitions through make and sby, so a time-out ends the whole process group
     with open(work / "proof.log", "w") as out:
         proc = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", "eqy", str(HERE / f"{row['id']}.eqy")],
