@@ -168,9 +168,10 @@ module tj_boot
   // SEQUENCE
   // Chains are opened with LCH_OPEN_PACED, which skips the length check,
   // when their slots shift in lockstep without idling and none is too short
-  // to place the next slot's records in time, and with LCH_OPEN otherwise. A paced chain whose update fails is loaded a second time after
-  // LCH_OPEN and its length check, so a load that had to wait for records
-  // costs time and never a chain error. A real fault fails both loads.
+  // to place the next slot's records in time, and with LCH_OPEN otherwise.
+  // A paced chain whose update fails is loaded a second time after LCH_OPEN
+  // and its length check, so a load that had to wait for records costs time
+  // and never a chain error. A real fault fails both loads.
   logic [N_CLUSTERS-1:0] sent_q;  // command of this phase issued
   logic [N_CLUSTERS-1:0] answered_q;
   logic [N_CLUSTERS-1:0] chain_err_q;
