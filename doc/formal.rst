@@ -520,8 +520,10 @@ toggles at least every second step, so both periods are 2 to 4 steps (fair
 clocks). The source notes each word it hands over and how many words the
 destination had taken by then, so every delivery is matched to one word.
 
-The three tasks of ``handshake_mixed`` repeat the reset tasks with a
-synchronizer model (``fv_sync2_skew``) in place of tj_sync2. When two or more
+The safety proofs with free clocks are the three tasks of
+``handshake_mixed``, one each for synchronous resets, an asynchronous source
+reset and an asynchronous destination reset. They use a synchronizer model
+(``fv_sync2_skew``) in place of tj_sync2. When two or more
 bits of its input have changed since its last edge, any of them but not all
 may be sampled at the old value, once, so the bus shows any mix of old and
 new bits for one cycle. Every bit that crosses is a signal of its own, so a
@@ -530,6 +532,19 @@ therefore adds one edge to each bound that counts synchronizer edges: 4
 destination cycles for presentation, 3 late destination edges after a source
 reset, and 3 source edges for a destination reset to stop acceptance. The
 other tasks keep tj_sync2 and the bounds of 3, 2 and 2.
+
+The same three tasks used to run with tj_sync2 as well
+(handshake_reset_sync, handshake_reset_async and
+handshake_reset_dst_async). They were taken out of ``make formal``, because
+the model may also sample every bit new at every edge, as tj_sync2 does, so
+every trace of those tasks is a trace of the mixed tasks. The model never
+samples all changed bits old, because that only delays the whole bus by a
+cycle. Note that the mixed tasks check the bounds of 4, 3 and 3. The
+tighter bounds of 3, 2 and 2 are now held only by handshake_progress, with
+fair clocks to depth 32, and by tj_handshake_chk in simulation. On the last
+run before their removal, one task at a time on a loaded machine, the three
+tasks passed at depth 56 in 60, 56 and 201 s, so ``make formal`` is about
+5 minutes shorter.
 
 A recovery step takes one round trip, and a round trip takes a different
 number of cycles on each side, so the harness counts rounds. A round ends at
@@ -587,12 +602,6 @@ Results
 Task                      Mode  Engine       Depth Clocks and   Status   Time
                                                    resets
 ========================= ===== ============ ===== ============ ======== ======
-handshake_reset_sync      bmc   abc bmc3     56    free, sync   PASS     280 s
-handshake_reset_async     bmc   abc bmc3     56    free, source PASS     185 s
-                                                   async
-handshake_reset_dst_async bmc   abc bmc3     56    free,        PASS     472 s
-                                                   destination
-                                                   async
 handshake_progress        bmc   abc bmc3     32    fair, sync   PASS     88 s
 handshake_cover           cover smtbmc yices 52    fair, sync   PASS     32 s
 handshake_mixed_sync      bmc   abc bmc3     56    free, sync,  PASS     661 s
@@ -679,6 +688,9 @@ Not proved
   recovery from a reset of one side after a word has been delivered.
 - a_notice_in_time and a_ready_in_time in formal, and a_step_in_time for a
   reset of one side after the first recovery. The unit bench checks them.
+- The tj_sync2 bounds of a_present_live and a_present_in_time (2 late
+  edges, 3 cycles, 2 source edges) with free clocks or past depth 32. The
+  mixed tasks prove each of them with one more edge.
 - A word may still be presented on the first 2 destination edges after its
   source is reset, because the request is already in the synchronizer. That
   word was handed over before the reset, and the specification lets it

@@ -1,17 +1,0 @@
-[options]
-mode bmc
-depth 56
-multiclock on
-
-[engines]
-abc bmc3
-
-[script]
-read_slang --top fv_handshake -G DST_ASYNC_RESET=1 -G FREE_CLOCKS=1 -D FORMAL tj_sync2.sv tj_handshake_side.sv tj_handshake.sv fv_handshake.sv
-prep -top fv_handshake
-
-[files]
-../../../rtl/tj_sync2.sv
-../../../rtl/tj_handshake_side.sv
-../../../rtl/tj_handshake.sv
-fv_handshake.sv
