@@ -317,6 +317,13 @@ function from the segment layout of the specification. It keeps a
 reference shift register of that length that knows every bit after a
 shadow clear and forgets them all on a capture.
 
+The harness follows the out-stream from each OPEN. The length check of
+OPEN_ALL and OPEN_NEW ends when their capture is sent. LCH_OPEN sends no
+capture, so for it the harness ends the check once L + 16 check shifts have
+left the chain, and counts the load from there. The controller must answer
+LCH_OPEN after that point, and every shift it makes before the answer is a
+check shift that must not go upstream.
+
 A stuck wire can be placed on any of the four chain wires: the cluster's
 chain input, the two wires between collars and the wire back into the
 controller. It holds 0 or 1 and changes only during a reset. The wire
@@ -324,14 +331,14 @@ into a collar stands for a stuck first bit of that segment, and the wire
 into the controller for a stuck last bit of the chain. Bits inside a
 segment are not modelled on their own.
 
-In the enable task the fault can instead be one collar's chain_en_i, stuck
-at 0 or at 1. That task uses a chain of three pads (3 bits), so that whole
-loads fit in the search, and the cover job uses the same chain. The
-harness also has an 8-bit layout for it (a 512-word collar with one spare
-row of 6 bits, then two pads), which the search does not finish in time
-for CI (see the results). The reference shift register does
+In the enable and plain tasks the fault can instead be one collar's
+chain_en_i, stuck at 0 or at 1. These tasks use a chain of three pads
+(3 bits), so that whole loads fit in the search, and the cover job uses the
+same chain. The harness also has an 8-bit layout for it (a 512-word collar
+with one spare row of 6 bits, then two pads), which the search does not
+finish in time for CI (see the results). The reference shift register does
 not model a stuck enable, so a_chain_length is not asserted while one is
-placed, and the enable and cover jobs leave out the induction aids.
+placed, and the enable, plain and cover jobs leave out the induction aids.
 
 At 20 bits the check that compared only the last 16 bits out was wrong.
 On that controller, this harness finds an OPEN_ALL with L = 3, whose
@@ -358,12 +365,13 @@ Assumptions
   UP_READY.
 - The group sequencer issues no capture, clear, update or commit. Its
   MG_WRITE, MG_READ and MG_CLEAR_NEW commands are free, so captured
-  contents are arbitrary. The enable task leaves the sequencer out.
+  contents are arbitrary. The enable and plain tasks leave the sequencer
+  out.
 - A stuck enable shortens the chain, so an L that is too short by the same
   amount hides it. The length properties leave out that pair of faults:
   with a stuck enable they are stated for L equal to the chain length.
-- LCH_OPEN is never sent. Its length check is the one of OPEN_ALL and
-  OPEN_NEW without the capture, and the induction aids follow the capture.
+- In the plain task every OPEN is LCH_OPEN with L = 3, the length of its
+  chain. Other lengths after LCH_OPEN are in the prove task.
 
 Commands, lengths, refusals, shift data and repair_done are otherwise free.
 In particular the hub's stream after LCH_OPEN_PACED need not start with the
@@ -386,26 +394,26 @@ a_no_shift_after_mg       no shift reaches the collars in the cycle after a
                           capture, clear or update on the command bus
 a_update_checked          MG_UPDATE is sent only after exactly L + 16 shifts,
                           none right after a link shift, whose last 16 bits
-                          out were the marker, and with out-stream bits 0 to
-                          L-1 zero and no pause before shift L + 16 after
-                          LCH_OPEN_PACED, or a passed length check after a
-                          capturing OPEN
+                          out were the marker, with out-stream bits 0 to L-1
+                          zero after LCH_OPEN and LCH_OPEN_PACED, no pause
+                          before shift L + 16 after LCH_OPEN_PACED, and a
+                          passed length check after the other OPENs
 a_update_marker           marker_ok of an UPDATE answer is that rule
 a_update_refused          an UPDATE is refused exactly when no chain is open
                           or a group runs
 a_open_cleared            every OPEN answer follows a shadow clear
-a_open_marker             marker_ok of an OPEN_ALL or OPEN_NEW answer is the
-                          result of its length check, made before its
-                          capture
-a_open_length             an OPEN_ALL or OPEN_NEW answered with marker_ok = 1
-                          has L equal to the collars' length and no stuck
-                          wire or enable, for every L
+a_open_marker             marker_ok of an LCH_OPEN, OPEN_ALL or OPEN_NEW
+                          answer is the result of its length check, made
+                          before the capture of OPEN_ALL and OPEN_NEW
+a_open_length             an LCH_OPEN, OPEN_ALL or OPEN_NEW answered with
+                          marker_ok = 1 has L equal to the collars' length
+                          and no stuck wire or enable, for every L
 a_update_length           an UPDATE answered with marker_ok = 1 has L equal
                           to the collars' length and no stuck wire or
                           enable, for every L and every data, when the
-                          chain was opened with OPEN_ALL or OPEN_NEW or the
-                          stream after LCH_OPEN_PACED started with the
-                          marker
+                          chain was opened with LCH_OPEN, OPEN_ALL or
+                          OPEN_NEW or the stream after LCH_OPEN_PACED
+                          started with the marker
 a_update_sent_length      the same for every MG_UPDATE sent, so also for one
                           whose answer a link restart drops
 a_probe_paced             a length check shift never follows a shift in the
@@ -415,8 +423,8 @@ a_out_follows             each bit that left the chain for a link shift goes
                           check does
 ========================= ===================================================
 
-Covers show an OPEN_ALL or OPEN_NEW whose length check passes, fails on a
-shorter and a longer L and fails on a stuck wire or a stuck enable, an
+Covers show an OPEN with a length check (LCH_OPEN, OPEN_ALL or OPEN_NEW)
+whose check passes, fails on a shorter and a longer L and fails on a stuck wire or a stuck enable, an
 UPDATE that passes at the right length, UPDATEs after LCH_OPEN_PACED that
 fail for a shorter and a longer L, and a whole paced load with a stuck
 enable that reaches its UPDATE.
@@ -432,28 +440,54 @@ Results
 ============= ======= ================ ====== ============ =========
 Job           Mode    Engine           Depth  Reach        Time
 ============= ======= ================ ====== ============ =========
-chain_prove   prove   smtbmc yices     10     unbounded    8 s
-chain_enable  bmc     abc bmc3         50     50 steps     53 s
-chain_cover   cover   smtbmc yices     52     49 steps     25 s
+chain_prove   prove   smtbmc yices     10     unbounded    18 s
+chain_enable  bmc     abc bmc3         50     50 steps     69 s
+chain_plain   bmc     abc bmc3         91     91 steps     110 s
+chain_cover   cover   smtbmc yices     52     49 steps     27 s
 ============= ======= ================ ====== ============ =========
 
-The times are from runs on a loaded machine. The enable task with free
-shift timing took 53 s, where the earlier one with shifts held two cycles
-apart took 15 minutes. At this size it cannot show the case that the pace
+The times are from one run of ``make formal`` on the chain jobs alone, on a
+loaded machine. The prove task covers every OPEN, LCH_OPEN included. An
+earlier enable task with shifts held two cycles apart took 15 minutes. At this size it cannot show the case that the pace
 rule of LCH_OPEN_PACED closes, because 3 data bits cannot hold the 16-bit
 marker: with the pace rule taken out of the controller (and the update
 rule properties, which name it, left out) the task still passed. The pace
 rule itself is held by a_update_checked and a_update_marker here and by
 update_checked in the bound checker of every simulation. The enable task is bounded:
 50 steps hold one whole paced load of the 3-bit chain (19 shifts two
-cycles apart) up to its MG_UPDATE, and one OPEN_ALL or OPEN_NEW up to its
-answer, with a few cycles to spare. On the 8-bit layout an earlier run,
+cycles apart) up to its MG_UPDATE, and one LCH_OPEN, OPEN_ALL or OPEN_NEW
+up to its answer, with a few cycles to spare. On the 8-bit layout an earlier run,
 with the link's shifts held exactly two cycles apart, found no failure
 through step 54 in about 11 minutes, and step 55 had not finished a few
 minutes later, so that run was stopped short of the 58 steps that a whole
 load needs, and that layout is not covered. The covers need 49
 steps, because a passing length check of 3 bits takes 19 shifts two cycles
 apart.
+
+The plain task holds one whole load after LCH_OPEN. The length check of the
+3-bit chain is answered at step 47 at the earliest, and a passing load of
+19 more shifts sends its MG_UPDATE at step 87 and is answered at step 90. So
+depth 91 holds the check, the load and the UPDATE answer, with stuck enables,
+resets and shift timing free. We found those steps with a bounded run in
+which that UPDATE was asserted never to happen (not kept as a task). The
+task sends only LCH_OPEN, and only with L = 3, to stay within a few minutes.
+The enable task run to depth 95 with LCH_OPEN reached only step 55 in
+4 minutes, and the plain task with L free took more than 6 minutes to reach
+step 87. LCH_OPEN with other lengths is in the prove task.
+
+On this chain the load's own three rules already fail every stuck enable,
+because 3 data bits cannot hold the marker. So the plain task cannot show
+that an UPDATE after LCH_OPEN needs the result of the length check. That
+rule is part of a_update_checked and a_update_marker, which the prove task
+holds at every depth.
+
+We checked that the plain task can fail. With the marker left out of the
+result of the LCH_OPEN length check (clean_q and marker_ok_q in RC_SETTLE),
+it fails on a_open_length and a_open_marker at step 47 (11 s). In that
+trace collar 0's chain_en_i is stuck at 1, so the chain loses every bit and
+the zeros that leave it pass the check. The enable task fails in the same
+way at step 41, and the prove task no longer closes (h_clean and
+h_settled).
 
 Link pipe
 ---------

@@ -5,7 +5,8 @@ module fv_chain
     parameter int ADDR_BITS = 8,
     parameter int COL_BITS = 4,
     parameter int LAYOUT = 0,  // 1: one spare row and two pads, 2: three pads
-    parameter bit ENABLE_FAULTS = 0
+    parameter bit ENABLE_FAULTS = 0,
+    parameter bit PLAIN_ONLY = 0  // every OPEN is LCH_OPEN with L = LENGTH
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -254,6 +255,8 @@ module fv_chain
   logic ones_q;  // a 1 left the chain below L
   logic open_q;
   logic capturing_q;  // the open is OPEN_ALL or OPEN_NEW
+  logic plain_q;  // the open is LCH_OPEN
+  logic checked_q;  // the length check is over
   logic captured_q;
   logic cleared_q;  // the clear has been sent
   logic wiped_q;  // the clear has taken effect
@@ -267,14 +270,19 @@ module fv_chain
   logic open_cmd;
   logic capture_sent;
   logic probing;
+  logic check_end;
   logic [COUNT_W-1:0] expected;
   logic stream_ok;
 
-  assign open_cmd = cmd_valid && !refuse && cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED};
+  assign open_cmd = cmd_valid && !refuse && cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_OPEN_PACED};
   assign capture_sent = mg_valid && mg_op inside {MG_CAPTURE_ALL, MG_CAPTURE_NEW};
-  assign probing = capturing_q && !captured_q;
+  assign probing = (capturing_q || plain_q) && !checked_q;
   assign expected = COUNT_W'(open_length_q) + COUNT_W'(MARKER_W);
   assign stream_ok = !ones_q && window_q == CHAIN_MARKER && count_q == expected;
+
+  // LCH_OPEN sends no capture, so its check ends when the last of its L + 16
+  // shifts has left the chain. The cluster answers no sooner.
+  assign check_end = capture_sent || (probing && plain_q && count_q == expected);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -305,6 +313,8 @@ module fv_chain
       open_length_q <= '0;
       open_q <= 1'b0;
       capturing_q <= 1'b0;
+      plain_q <= 1'b0;
+      checked_q <= 1'b1;
       captured_q <= 1'b1;
       cleared_q <= 1'b0;
       wiped_q <= 1'b0;
@@ -314,7 +324,9 @@ module fv_chain
       if (open_cmd) begin
         open_length_q <= length;
         open_q <= 1'b1;
-        capturing_q <= cmd != LCH_OPEN_PACED;
+        capturing_q <= cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW};
+        plain_q <= cmd == LCH_OPEN;
+        checked_q <= 1'b0;
         captured_q <= 1'b0;
         cleared_q <= 1'b0;
         wiped_q <= 1'b0;
@@ -323,14 +335,20 @@ module fv_chain
         if (clear_q) begin
           wiped_q <= 1'b1;
         end
+        if (check_end) begin
+          checked_q  <= 1'b1;
+          probe_ok_q <= stream_ok;
+        end
         if (capture_sent) begin
           captured_q <= 1'b1;
-          probe_ok_q <= stream_ok;
         end
         if (mg_valid && mg_op == MG_CLEAR_SHADOW) begin
           cleared_q <= 1'b1;
         end
-        if (chain_en && !captured_q && count_q < COUNT_W'(MARKER_W) && chain_si != CHAIN_MARKER[count_q[3:0]]) begin
+        if (check_end && plain_q) begin
+          marker_first_q <= 1'b1;
+        end else if (chain_en && !captured_q && count_q < COUNT_W'(MARKER_W) &&
+                     chain_si != CHAIN_MARKER[count_q[3:0]]) begin
           marker_first_q <= 1'b0;
         end
       end
@@ -339,12 +357,13 @@ module fv_chain
       end
       if (close) begin
         capturing_q <= 1'b0;
+        plain_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || open_cmd || capture_sent) begin
+    if (!rst_n || open_cmd || check_end) begin
       count_q  <= '0;
       window_q <= '0;
       ones_q   <= 1'b0;
@@ -364,9 +383,9 @@ module fv_chain
   logic length_right;
 
   assign update_rule = window_q == CHAIN_MARKER && count_q == expected && !rushed_q && !paused_q &&
-      (captured_q ? probe_ok_q : !ones_q);
+      (!checked_q || probe_ok_q) && (captured_q || !ones_q);
   assign update_answer = answer_valid && answer.cmd == LCH_UPDATE;
-  assign open_answer = answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW};
+  assign open_answer = answer_valid && !answer.refused && answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN};
   assign length_right = 32'(open_length_q) == LENGTH && !fault_en;
 
   // A stuck-at-1 enable shortens the chain, so an L that is wrong by the
@@ -418,15 +437,16 @@ module fv_chain
   // until the hub has seen its UP_READY, so no command or shift follows in
   // the next three cycles. A stuck wire or enable changes only during a
   // reset, and a stuck enable is placed only where the build asks for it.
-  // The plain OPEN with a length check is left out: its check is the one of
-  // OPEN_ALL and OPEN_NEW without the capture. Link shifts come at any
-  // spacing, pauses included.
+  // Link shifts come at any spacing, pauses included. With PLAIN_ONLY the
+  // only OPEN is LCH_OPEN at the right length, so that a whole length check
+  // and load fit in the search.
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
     end
     assume (!cmd_valid || idle);
-    assume (!cmd_valid || cmd != LCH_OPEN);
+    assume (!PLAIN_ONLY || !cmd_valid || !(cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED}));
+    assume (!PLAIN_ONLY || !cmd_valid || cmd != LCH_OPEN || 32'(length) == LENGTH);
     if (close || close_past_q != '0) begin
       assume (!shift && !cmd_valid);
     end
@@ -504,7 +524,7 @@ module fv_chain
   end
 
   assign count = u_rchain.count_q;
-  assign fresh = wiped_q && !captured_q && u_rchain.watch_q;
+  assign fresh = wiped_q && !captured_q && u_rchain.watch_q && (!checked_q || probe_ok_q);
 
   // The management command of the controller's current state
   mg_op_e flight_op;
@@ -523,6 +543,10 @@ module fv_chain
     end
   end
 
+  logic open_kind;  // the controller runs the open the harness saw
+
+  assign open_kind = plain_q ? u_rchain.cmd_q == LCH_OPEN : capturing_q && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW};
+
   logic ref_ok;
   logic window_ok;
   logic clean_ok;
@@ -535,6 +559,8 @@ module fv_chain
           ref_ok &= !ref_q[p];
         end else if (count - 1 - COUNT_W'(p) < COUNT_W'(MARKER_W) && marker_first_q) begin
           ref_ok &= ref_q[p] == CHAIN_MARKER[4'(count-1-COUNT_W'(p))];
+        end else if (probing) begin
+          ref_ok &= !ref_q[p];
         end
       end else begin
         for (int m = 0; m < N_MEMS; m++) begin
@@ -565,58 +591,61 @@ module fv_chain
       h_clear : assert (clear_seen == {N_MEMS{clear_q}});
       h_update_seen : assert (update_seen == {N_MEMS{1'b0}} || update_seen == {N_MEMS{1'b1}});
       h_length : assert (u_rchain.length_q == open_length_q);
+      h_checked :
+      assert ((!captured_q || checked_q) && (!capturing_q || captured_q == checked_q) && (!plain_q || (!captured_q && !capturing_q)) &&
+              (!paced_q || !checked_q));
       h_pace :
       assert (u_rchain.paced_q == paced_q && u_rchain.en_last_q == en_past_q && (!paused_q || paced_q) &&
-              (!paced_q || (!capturing_q && !captured_q)));
+              (!paced_q || (!capturing_q && !plain_q && !captured_q)));
       h_link_shift : assert (u_rchain.out_valid_q == link_en_q && (!probing || !rushed_q));
       h_count :
       assert (capture_sent ? (count == '0 && u_rchain.window_q == '0) :
                              (count == count_q && u_rchain.window_q == window_q));
       h_clean :
       assert (u_rchain.watch_q == !(captured_q || capture_sent) &&
-              u_rchain.clean_q == (captured_q ? probe_ok_q && !rushed_q : capture_sent ? stream_ok :
-                                   !ones_q && !rushed_q && !paused_q));
+              u_rchain.clean_q == (checked_q ? probe_ok_q && !rushed_q && (captured_q || !ones_q) :
+                                   capture_sent ? stream_ok : !ones_q && !rushed_q && !paused_q));
       h_open : assert (u_rchain.open_q == (open_q || st_drain || st_check));
       h_drain : assert (!(st_drain || st_check) || u_rchain.cmd_q == LCH_UPDATE);
       h_quiet : assert (st_idle || st_probe || !chain_en);
       h_probe :
       assert (!(st_probe || st_settle) ||
-              (probing && capturing_q && wiped_q && marker_first_q &&
-               u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW} && !clear_q && !capture_q &&
+              (probing && wiped_q && marker_first_q && open_kind && !clear_q && !capture_q &&
                u_rchain.sent_q == count + COUNT_W'(chain_en) && u_rchain.sent_q <= expected &&
                u_rchain.probe_q == chain_en && (!st_settle || (!chain_en && count == expected)) &&
                (!chain_en || chain_si == (count < COUNT_W'(MARKER_W) && CHAIN_MARKER[count[3:0]]))));
       h_probe_idle : assert ((st_probe || !u_rchain.probe_q) && (!st_idle || !probing));
       h_clear_way :
-      assert (!st_clear || (capturing_q && !captured_q && !wiped_q && count == '0 && u_rchain.watch_q &&
-                            u_rchain.clean_q && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW}));
+      assert (!st_clear || (probing && !wiped_q && count == '0 && u_rchain.watch_q && u_rchain.clean_q && open_kind));
       h_fresh : assert (!fresh || (ref_ok && window_ok && (!(wire_fault || marker_first_q) || clean_ok)));
-      h_settled : assert (u_rchain.watch_q || !u_rchain.clean_q || length_right);
+      h_settled : assert ((u_rchain.watch_q && !checked_q) || !u_rchain.clean_q || length_right);
       h_plain :
-      assert (capturing_q || !((u_rchain.open_q && !st_mg) || (st_mg && u_rchain.cmd_q == LCH_UPDATE) ||
+      assert (capturing_q || (plain_q && !(checked_q && probe_ok_q)) ||
+              !((u_rchain.open_q && !st_mg) || (st_mg && u_rchain.cmd_q == LCH_UPDATE) ||
                                (update_answer && !answer.refused)) || fresh);
       h_open_mg :
-      assert (!((st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW}) || open_answer) ||
-              ((captured_q || capture_sent) && !u_rchain.watch_q && u_rchain.marker_ok_q == u_rchain.clean_q &&
-               (!open_answer || answer.marker_ok == u_rchain.clean_q)));
+      assert (!((st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN}) || open_answer) ||
+              (open_kind && (plain_q ? checked_q && u_rchain.watch_q : (captured_q || capture_sent) && !u_rchain.watch_q) &&
+               u_rchain.marker_ok_q == u_rchain.clean_q && (!open_answer || answer.marker_ok == u_rchain.clean_q)));
       h_update :
       assert (!(st_mg && u_rchain.cmd_q == LCH_UPDATE) || (!update_refused_q && u_rchain.marker_ok_q && update_rule));
       h_cleared :
-      assert (!((st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED}) || st_clear || st_probe ||
-                st_settle || (answer_valid && !answer.refused &&
-                              answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED})) ||
+      assert (!((st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_OPEN_PACED}) || st_clear ||
+                st_probe || st_settle || (answer_valid && !answer.refused &&
+                                          answer.cmd inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_OPEN_PACED})) ||
               cleared_q || (mg_valid && mg_op == MG_CLEAR_SHADOW));
       h_in_flight :
-      assert (!(st_mg || st_clear) ||
-              !(u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED, LCH_UPDATE, LCH_COMMIT}) ||
+      assert (!(st_clear || (st_mg && u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED, LCH_UPDATE,
+                                                              LCH_COMMIT})) ||
               (u_rchain.gap_q == 2'd2 && mg_valid && mg_op == flight_op) ||
               (u_rchain.gap_q == 2'd1 && cmd_q.mg_all && cmd_q.mg_op == flight_op) ||
               (u_rchain.gap_q == 2'd0 && g_collar[0].u_collar.mg_op_q == flight_op));
       h_flight_open :
       assert (!((st_mg && u_rchain.cmd_q == LCH_OPEN_PACED) || st_clear) ||
               (!wiped_q && count == '0 && u_rchain.window_q == '0 && u_rchain.watch_q && u_rchain.clean_q &&
-               !captured_q && !st_clear == !capturing_q && (u_rchain.gap_q != 2'd2 || !cleared_q)));
-      h_mg_command : assert (!st_mg || u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED, LCH_UPDATE, LCH_COMMIT});
+               !captured_q && !st_clear == !(capturing_q || plain_q) && (u_rchain.gap_q != 2'd2 || !cleared_q)));
+      h_mg_command :
+      assert (!st_mg || u_rchain.cmd_q inside {LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_OPEN_PACED, LCH_UPDATE, LCH_COMMIT});
       h_mg_gap :
       assert (!(capture_cmd || clear_cmd || update_cmd || capture_q || clear_q || (mg_valid && mg_op != MG_COMMIT)) ||
               st_mg || st_clear || close_past_q != '0);
@@ -629,7 +658,7 @@ module fv_chain
       a_chain_length : assert (!out_known || chain_in[N_MEMS] == chain_out);
       a_no_shift_after_mg : assert (!rst_n_past_q || !mg_past_q || !chain_en);
       a_update_checked : assert (!(mg_valid && mg_op == MG_UPDATE) || (update_rule && !update_refused_q));
-      if (mg_valid && mg_op == MG_UPDATE && (capturing_q || marker_first_q) && single_fault) begin
+      if (mg_valid && mg_op == MG_UPDATE && (capturing_q || plain_q || marker_first_q) && single_fault) begin
         a_update_sent_length : assert (length_right);
       end
       a_open_cleared :
@@ -638,12 +667,12 @@ module fv_chain
       if (update_answer) begin
         a_update_refused : assert (answer.refused == update_refused_q);
         a_update_marker : assert (answer.refused || answer.marker_ok == update_rule);
-        if (answer.marker_ok && (capturing_q || marker_first_q) && single_fault) begin
+        if (answer.marker_ok && (capturing_q || plain_q || marker_first_q) && single_fault) begin
           a_update_length : assert (length_right);
         end
       end
       if (open_answer) begin
-        a_open_marker : assert (captured_q && answer.marker_ok == probe_ok_q);
+        a_open_marker : assert (checked_q && answer.marker_ok == probe_ok_q);
         if (answer.marker_ok && single_fault) begin
           a_open_length : assert (length_right);
         end
@@ -667,13 +696,13 @@ module fv_chain
       c_open_stuck : cover (open_answer && !answer.marker_ok && 32'(open_length_q) == LENGTH && wire_fault);
       c_open_enable : cover (open_answer && !answer.marker_ok && 32'(open_length_q) == LENGTH && enable_fault);
       c_update_enable :
-      cover (update_answer && !answer.refused && !capturing_q && marker_first_q && count_q == expected &&
+      cover (update_answer && !answer.refused && paced_q && marker_first_q && count_q == expected &&
              32'(open_length_q) == LENGTH && enable_fault);
       c_update_short :
-      cover (update_answer && !answer.refused && !capturing_q && marker_first_q && count_q == expected &&
+      cover (update_answer && !answer.refused && paced_q && marker_first_q && count_q == expected &&
              32'(open_length_q) > LENGTH);
       c_update_long :
-      cover (update_answer && !answer.refused && !capturing_q && marker_first_q && count_q == expected &&
+      cover (update_answer && !answer.refused && paced_q && marker_first_q && count_q == expected &&
              32'(open_length_q) < LENGTH);
     end
   end
@@ -682,8 +711,6 @@ module fv_chain
   // The environment rules become checks on the stimulus.
   s_link_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> idle);
-  s_checked_plain_left_out :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd != LCH_OPEN);
   s_close_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) close |-> !cmd_valid && !shift [* 4]);
   s_sequencer_ops :
@@ -709,12 +736,12 @@ module fv_chain
   assert property (@(posedge clk) disable iff (!rst_n) update_answer && !answer.refused |-> answer.marker_ok == update_rule);
   s_update_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_answer && answer.marker_ok && (capturing_q || marker_first_q) && single_fault |-> length_right);
+      update_answer && answer.marker_ok && (capturing_q || plain_q || marker_first_q) && single_fault |-> length_right);
   s_update_sent_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mg_valid && mg_op == MG_UPDATE && (capturing_q || marker_first_q) && single_fault |-> length_right);
+      mg_valid && mg_op == MG_UPDATE && (capturing_q || plain_q || marker_first_q) && single_fault |-> length_right);
   s_open_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) open_answer |-> captured_q && answer.marker_ok == probe_ok_q);
+  assert property (@(posedge clk) disable iff (!rst_n) open_answer |-> checked_q && answer.marker_ok == probe_ok_q);
   s_open_length :
   assert property (@(posedge clk) disable iff (!rst_n) open_answer && answer.marker_ok && single_fault |-> length_right);
   s_probe_paced :

@@ -106,7 +106,7 @@ module tb_formal;
   endtask
 
   task automatic test_chain();
-    link_chain_e opens[3] = '{LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN_PACED};
+    link_chain_e opens[4] = '{LCH_OPEN_ALL, LCH_OPEN_NEW, LCH_OPEN, LCH_OPEN_PACED};
     int length;
     int extra;
     for (int round = 0; round < 300; round++) begin
@@ -119,7 +119,7 @@ module tb_formal;
         1: length = $urandom_range(u_chain.LENGTH + 1, u_chain.LENGTH + 20);
         default: ;
       endcase
-      chain_command(opens[$urandom_range(0, 2)], length, $urandom_range(0, 15) == 0);
+      chain_command(opens[$urandom_range(0, 3)], length, $urandom_range(0, 15) == 0);
       extra = $urandom_range(0, 5) == 0 ? $urandom_range(0, 3) - 1 : 0;
       chain_shifts(length + MARKER_W + extra, 1'($urandom));
       if ($urandom_range(0, 9) == 0) begin
