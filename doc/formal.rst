@@ -486,8 +486,8 @@ result of the LCH_OPEN length check (clean_q and marker_ok_q in RC_SETTLE),
 it fails on a_open_length and a_open_marker at step 47 (11 s). In that
 trace collar 0's chain_en_i is stuck at 1, so the chain loses every bit and
 the zeros that leave it pass the check. The enable task fails in the same
-way at step 41, and the prove task no longer closes (h_clean and
-h_settled).
+way at step 41, the prove task no longer closes (h_clean and h_settled),
+and unit_formal fails on s_open_marker.
 
 Link pipe
 ---------
