@@ -447,21 +447,23 @@ chain_cover   cover   smtbmc yices     52     49 steps     27 s
 ============= ======= ================ ====== ============ =========
 
 The times are from one run of ``make formal`` on the chain jobs alone, on a
-loaded machine. The prove task covers every OPEN, LCH_OPEN included. An
-earlier enable task with shifts held two cycles apart took 15 minutes. At this size it cannot show the case that the pace
-rule of LCH_OPEN_PACED closes, because 3 data bits cannot hold the 16-bit
-marker: with the pace rule taken out of the controller (and the update
-rule properties, which name it, left out) the task still passed. The pace
-rule itself is held by a_update_checked and a_update_marker here and by
-update_checked in the bound checker of every simulation. The enable task is bounded:
-50 steps hold one whole paced load of the 3-bit chain (19 shifts two
-cycles apart) up to its MG_UPDATE, and one LCH_OPEN, OPEN_ALL or OPEN_NEW
-up to its answer, with a few cycles to spare. On the 8-bit layout an earlier run,
-with the link's shifts held exactly two cycles apart, found no failure
-through step 54 in about 11 minutes, and step 55 had not finished a few
-minutes later, so that run was stopped short of the 58 steps that a whole
-load needs, and that layout is not covered. The covers need 49
-steps, because a passing length check of 3 bits takes 19 shifts two cycles
+loaded machine. The prove task covers every OPEN, LCH_OPEN included. The
+enable task with free shift timing took 69 s, where the earlier one with
+shifts held two cycles apart took 15 minutes. At this size it cannot show
+the case that the pace rule of LCH_OPEN_PACED closes, because 3 data bits
+cannot hold the 16-bit marker: with the pace rule taken out of the
+controller (and the update rule properties, which name it, left out) the
+task still passed. The pace rule itself is held by a_update_checked and
+a_update_marker here and by update_checked in the bound checker of every
+simulation. The enable task is bounded: 50 steps hold one whole paced load
+of the 3-bit chain (19 shifts two cycles apart) up to its MG_UPDATE, and one
+LCH_OPEN, OPEN_ALL or OPEN_NEW up to its answer, with a few cycles to spare.
+On the 8-bit layout an earlier run, with the link's shifts held exactly two
+cycles apart, found no failure through step 54 in about 11 minutes, and
+step 55 had not finished a few minutes later, so that run was stopped short
+of the 58 steps that a whole load needs, and that layout is not covered.
+The covers need 49 steps, because a passing length check of 3 bits takes 19
+shifts two cycles
 apart.
 
 The plain task holds one whole load after LCH_OPEN. The length check of the
