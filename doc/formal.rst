@@ -463,8 +463,7 @@ cycles apart, found no failure through step 54 in about 11 minutes, and
 step 55 had not finished a few minutes later, so that run was stopped short
 of the 58 steps that a whole load needs, and that layout is not covered.
 The covers need 49 steps, because a passing length check of 3 bits takes 19
-shifts two cycles
-apart.
+shifts two cycles apart.
 
 The plain task holds one whole load after LCH_OPEN. The length check of the
 3-bit chain is answered at step 47 at the earliest, and a passing load of
