@@ -7,4 +7,5 @@ rtl/chk/tj_boot_chk.sv
 rtl/chk/tj_boot_stream_chk.sv
 rtl/chk/tj_boot_slots_chk.sv
 rtl/chk/tj_fuse_chk.sv
+rtl/chk/tj_fuse_chain_chk.sv
 rtl/chk/tj_fuse_write_chk.sv

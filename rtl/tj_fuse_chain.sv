@@ -1,4 +1,4 @@
-// Lockstep chain read-out of the fuse pass: slot staging, record decode and chain commands.
+// Chain read-out of the fuse pass in field order, with one field register per cluster.
 module tj_fuse_chain
   import tj_pkg::*;
   import tj_fuse_pkg::*;
@@ -39,9 +39,13 @@ module tj_fuse_chain
 );
 
   localparam int SLOT_W = MEM_IDX_W;
-  localparam int ITER_W = CLUSTER_W + 1;
-  localparam int POS_W = 7;
-  localparam int WINDOW_W = 1 + ROW_W;  // enable and the widest address
+  localparam int FIELD_W = ROW_ENTRY_MAX;  // enable and the widest address
+  localparam int FIELD_LEN_W = 4;
+  localparam int SPARE_W = 3;
+  localparam int PENDING_W = 5;  // a field and the marker, 28 shifts at most
+  localparam int INDEX_W = N_CLUSTERS > 1 ? $clog2(
+      N_CLUSTERS
+  ) : 1;  // a cluster, or a place in the issue order
   localparam int TIMER_W = $clog2(TIMEOUT + 1);
   localparam int SENT_W = $clog2(MARKER_W + 1);
 
@@ -49,15 +53,11 @@ module tj_fuse_chain
     $error("tj_fuse_chain: N_CLUSTERS %0d out of range", N_CLUSTERS);
   end
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     CH_IDLE,
-    CH_LENGTH,   // chain length of every cluster
+    CH_LENGTH,  // chain length of every cluster
     CH_OPEN,
-    CH_SLOT,     // type of the slot's memory in every cluster
-    CH_LOAD,     // segment lengths of the slot
-    CH_SHIFT,    // lockstep shifts, bits coming back
-    CH_EXTRACT,  // records of the staged slot, cluster by cluster
-    CH_MARKER,   // sixteen more shifts bring every marker out
+    CH_READ,    // fields issued in key order, bits coming back
     CH_CLOSE,
     CH_COMMIT
   } chain_state_e;
@@ -69,25 +69,25 @@ module tj_fuse_chain
     return 32'(slot) < N_MEMS ? row[MEM_IDX_W'(N_MEMS-1)-slot] : '0;
   endfunction
 
-  chain_state_e                                  state_q;
-  logic                                          deliver_q;  // records go to the writer, not only counted
-  logic                                          finished_q;
-  logic                                          marker_ok_q;
-  logic                                          length_ok_q;  // every OPEN passed its length check
-  logic                                          link_lost_q;
-  logic                                          fault_q;  // lost, extra or late chain bit
-  logic         [     SLOT_W-1:0]                slot_q;
-  logic         [       SLOT_W:0]                len_slot_q;
-  logic                                          len_add_q;
-  logic         [REC_TOTAL_W-1:0]                count_q;
-  logic         [    TIMER_W-1:0]                timer_q;
+  chain_state_e state_q;
+  logic deliver_q;  // records go to the writer, not only counted
+  logic finished_q;
+  logic marker_ok_q;
+  logic length_ok_q;  // every OPEN passed its length check
+  logic link_lost_q;
+  logic fault_q;  // lost, extra or late chain bit
+  logic [SLOT_W:0] len_slot_q;
+  logic len_add_q;
+  logic [REC_TOTAL_W-1:0] count_q;
+  logic [TIMER_W-1:0] timer_q;
+  logic [CHAIN_LEN_W-1:0] cursor_q;  // offset the issue has reached
 
   // TYPE TABLE COPY
   // Registered every cycle. The table is locked during a pass.
-  logic         [      TYPES-1:0][SEG_LEN_W-1:0] type_seg_q;
-  logic         [      TYPES-1:0][          2:0] type_rows_q;
-  logic         [      TYPES-1:0][          3:0] type_rb_q;
-  logic         [      TYPES-1:0][          2:0] type_spares_q;
+  logic [TYPES-1:0][SEG_LEN_W-1:0] type_seg_q;
+  logic [TYPES-1:0][2:0] type_rows_q;
+  logic [TYPES-1:0][3:0] type_rb_q;
+  logic [TYPES-1:0][SPARE_W-1:0] type_spares_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,170 +106,255 @@ module tj_fuse_chain
   end
 
   // PER-CLUSTER STATE
-  logic        [N_CLUSTERS-1:0][     TYPE_W-1:0] slot_type_q;
-  logic        [N_CLUSTERS-1:0][  SEG_LEN_W-1:0] slot_seg_q;
-  logic        [N_CLUSTERS-1:0][            2:0] slot_rows_q;
-  logic        [N_CLUSTERS-1:0][            3:0] slot_rb_q;
-  logic        [N_CLUSTERS-1:0][            2:0] slot_spares_q;
-  logic        [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] length_q;
-  logic        [N_CLUSTERS-1:0][  SEG_LEN_W-1:0] remaining_q;  // shifts still to send in this slot
-  logic        [N_CLUSTERS-1:0][  SEG_LEN_W-1:0] rx_left_q;  // bits still to come back in this slot
-  logic        [N_CLUSTERS-1:0][     SENT_W-1:0] sent_q;  // marker bits sent
-  logic        [N_CLUSTERS-1:0][    SEG_MAX-1:0] stage_q;  // the slot's segment, last bit at the top
-  logic        [N_CLUSTERS-1:0]                  shift_q;
-  logic        [N_CLUSTERS-1:0]                  shift_data_q;
-  logic        [N_CLUSTERS-1:0]                  cmd_pending_q;
-  logic        [N_CLUSTERS-1:0]                  cmd_wait_q;
-  link_chain_e                                   cmd_q;
+  logic         [N_CLUSTERS-1:0][     TYPE_W-1:0] len_type_q;
+  logic         [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] length_q;
+  logic         [N_CLUSTERS-1:0]                  cmd_pending_q;
+  logic         [N_CLUSTERS-1:0]                  cmd_wait_q;
+  link_chain_e                                    cmd_q;
 
-  logic                                          done_q;
-  logic                                          shifts_done;
-  logic                                          bits_done;
-  logic                                          cmds_done;
-  logic                                          markers_found;
-  logic                                          stray_bit;
-  logic                                          any_bit;
-  logic                                          in_pass;
-  logic                                          abandon;
-  logic        [N_CLUSTERS-1:0]                  cmd_issue;
-  logic        [N_CLUSTERS-1:0]                  expecting;
+  // field walk, stream order
+  logic         [N_CLUSTERS-1:0][     SLOT_W-1:0] slot_q;
+  logic         [N_CLUSTERS-1:0][    SPARE_W-1:0] spare_q;
+  logic         [N_CLUSTERS-1:0]                  walked_q;  // every field issued
+  logic         [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] offset_q;  // stream position of the next field
+  logic         [N_CLUSTERS-1:0][            2:0] slot_rows_q;
+  logic         [N_CLUSTERS-1:0][            3:0] slot_rb_q;
+  logic         [N_CLUSTERS-1:0][    SPARE_W-1:0] slot_spares_q;
+
+  // field register
+  logic         [N_CLUSTERS-1:0]                  held_q;
+  logic         [N_CLUSTERS-1:0][FIELD_LEN_W-1:0] got_q;
+  logic         [N_CLUSTERS-1:0][FIELD_LEN_W-1:0] len_q;
+  logic         [N_CLUSTERS-1:0][    FIELD_W-1:0] bits_q;
+  logic         [N_CLUSTERS-1:0][  MEM_IDX_W-1:0] mem_q;
+  logic         [N_CLUSTERS-1:0]                  col_q;
+  logic         [N_CLUSTERS-1:0][            1:0] index_q;
+  logic         [N_CLUSTERS-1:0]                  pad_q;
+
+  // shifts and the marker
+  logic         [N_CLUSTERS-1:0][  PENDING_W-1:0] pending_q;  // shifts still to send
+  logic         [N_CLUSTERS-1:0][     SENT_W-1:0] sent_q;  // marker bits sent
+  logic         [N_CLUSTERS-1:0][     SENT_W-1:0] mark_got_q;  // marker bits back
+  logic         [N_CLUSTERS-1:0]                  mark_bad_q;
+  logic         [N_CLUSTERS-1:0]                  shift_q;
+  logic         [N_CLUSTERS-1:0]                  shift_data_q;
+
+  // issue order
+  logic         [N_CLUSTERS-1:0][    INDEX_W-1:0] order_q;
+  logic         [   INDEX_W-1:0]                  head_q;
+  logic         [   INDEX_W-1:0]                  tail_q;
+  logic         [     INDEX_W:0]                  used_q;
+
+  logic                                           out_valid_q;
+  fuse_record_t                                   out_q;
+  logic                                           done_q;
+
+  logic         [N_CLUSTERS-1:0]                  take_field;
+  logic         [N_CLUSTERS-1:0]                  take_mark;
+  logic         [N_CLUSTERS-1:0]                  expecting;
+  logic                                           stray_bit;
+  logic                                           any_bit;
+  logic                                           shifts_sent;
+  logic                                           markers_back;
+  logic                                           markers_found;
+  logic                                           in_pass;
+  logic                                           abandon;
+  logic                                           cmds_done;
+  logic         [N_CLUSTERS-1:0]                  cmd_issue;
+
+  // FIELD OF EACH CLUSTER
+  logic         [N_CLUSTERS-1:0][FIELD_LEN_W-1:0] field_len;
+  logic         [N_CLUSTERS-1:0]                  field_col;
+  logic         [N_CLUSTERS-1:0][            1:0] field_index;
+  logic         [N_CLUSTERS-1:0]                  field_pad;
+  logic         [N_CLUSTERS-1:0]                  slot_last;
 
   always_comb begin
-    shifts_done   = 1'b1;
-    bits_done     = 1'b1;
-    markers_found = 1'b1;
     for (int c = 0; c < N_CLUSTERS; c++) begin
-      shifts_done &= remaining_q[c] == '0;
-      bits_done &= rx_left_q[c] == '0;
-      markers_found &= stage_q[c][SEG_MAX-1-:MARKER_W] == CHAIN_MARKER;
-      expecting[c] = (state_q == CH_SHIFT || state_q == CH_MARKER) && rx_left_q[c] != '0;
+      field_pad[c] = slot_spares_q[c] == '0;
+      field_col[c] = spare_q[c] >= slot_rows_q[c];
+      field_index[c] = field_col[c] ? 2'(spare_q[c] - slot_rows_q[c]) : 2'(spare_q[c]);
+      field_len[c]   = field_pad[c] ? FIELD_LEN_W'(1) : field_col[c] ? FIELD_LEN_W'(COL_ENTRY_W) :
+                                                                       slot_rb_q[c] + FIELD_LEN_W'(1);
+      slot_last[c] = field_pad[c] || spare_q[c] + SPARE_W'(1) >= slot_spares_q[c];
     end
   end
 
+  // ISSUE
+  // The lowest cluster whose next field starts at the cursor goes first. With
+  // none there the cursor moves on, so fields go out in (offset, cluster)
+  // order. A cluster keeps one field in flight, and the issue waits for it.
+  logic [N_CLUSTERS-1:0] match;
+  logic [   INDEX_W-1:0] pick;
+  logic                  any_match;
+  logic                  issue;
+  logic [N_CLUSTERS-1:0] issue_to;
+  logic                  all_walked;
+
+  always_comb begin
+    pick      = '0;
+    any_match = 1'b0;
+    for (int c = N_CLUSTERS - 1; c >= 0; c--) begin
+      match[c] = state_q == CH_READ && !walked_q[c] && offset_q[c] == cursor_q;
+      if (match[c]) begin
+        pick      = INDEX_W'(c);
+        any_match = 1'b1;
+      end
+    end
+  end
+
+  assign all_walked = walked_q == '1;
+  assign issue = any_match && !held_q[pick] && !abandon;
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_issue
+    assign issue_to[c] = issue && 32'(pick) == c;
+  end
+
+  // RETURNING BITS
+  // Bits of a cluster fill its field register until the field is complete.
+  // After the last field the next sixteen are its marker.
+  always_comb begin
+    shifts_sent   = 1'b1;
+    markers_back  = 1'b1;
+    markers_found = 1'b1;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      expecting[c]  = (held_q[c] && got_q[c] != len_q[c]) || (walked_q[c] && mark_got_q[c] != SENT_W'(MARKER_W));
+      take_field[c] = state_q == CH_READ && out_valid_i[c] && held_q[c] && got_q[c] != len_q[c];
+      take_mark[c]  = state_q == CH_READ && out_valid_i[c] && !take_field[c] && walked_q[c] &&
+                      mark_got_q[c] != SENT_W'(MARKER_W);
+      shifts_sent &= pending_q[c] == '0;
+      markers_back &= mark_got_q[c] == SENT_W'(MARKER_W);
+      markers_found &= !mark_bad_q[c];
+    end
+  end
+
+  assign any_bit   = out_valid_i != '0;
+  assign stray_bit = state_q == CH_READ && (out_valid_i & ~(take_field | take_mark)) != '0;
+  assign in_pass   = state_q != CH_IDLE && state_q != CH_LENGTH;
+  assign abandon   = (link_lost_q || fault_q) && state_q == CH_READ;
   assign cmds_done = cmd_pending_q == '0 && cmd_wait_q == '0;
   assign cmd_issue = cmd_pending_q & ~cmd_busy_i;
-  assign any_bit = out_valid_i != '0;
-  assign in_pass = state_q != CH_IDLE && state_q != CH_LENGTH;
-  assign stray_bit = (out_valid_i & ~expecting) != '0 && state_q inside {CH_SLOT, CH_LOAD, CH_SHIFT, CH_EXTRACT, CH_MARKER};
-  assign abandon = (link_lost_q || fault_q) && state_q inside {CH_SLOT, CH_LOAD, CH_SHIFT, CH_EXTRACT, CH_MARKER};
 
-  // RECORD PIPELINE
-  // Stage 1 picks the cluster's staged segment, stage 2 places the spare in
-  // it, and the output stage cuts the field out. A disabled spare ends there.
-  logic                         it_on_q;
-  logic         [   ITER_W-1:0] it_cluster_q;
-  logic         [          2:0] it_spare_q;
-  logic         [CLUSTER_W-1:0] it_index;
-  logic                         it_issue;
-  logic                         it_last_spare;
-  logic                         advance;
+  // RETIRE
+  // Fields leave in the order they were issued. A pad or a disabled spare
+  // gives no record.
+  logic [INDEX_W-1:0] head;
+  logic               head_ready;
+  logic               advance;
+  logic               retire;
+  logic               read_over;
 
-  logic                         s1_valid_q;
-  logic         [CLUSTER_W-1:0] s1_cluster_q;
-  logic         [          2:0] s1_spare_q;
-  logic         [  SEG_MAX-1:0] s1_stage_q;
-  logic         [          2:0] s1_rows_q;
-  logic         [          3:0] s1_rb_q;
-  logic         [    POS_W-1:0] s1_base_q;
-
-  logic                         s2_valid_q;
-  logic         [CLUSTER_W-1:0] s2_cluster_q;
-  logic         [          1:0] s2_spare_q;
-  logic                         s2_col_q;
-  logic         [  SEG_MAX-1:0] s2_stage_q;
-  logic         [          3:0] s2_rb_q;
-  logic         [    POS_W-1:0] s2_pos_q;
-
-  logic                         out_valid_q;
-  fuse_record_t                 out_q;
-
-  logic                         s1_col;
-  logic         [          2:0] s1_col_index;
-  logic         [    POS_W-1:0] s1_row_entry;
-  logic         [    POS_W-1:0] s1_offset;
-  logic         [ WINDOW_W-1:0] s2_window;
-  logic         [    ROW_W-1:0] s2_row_mask;
-  logic         [MEM_IDX_W-1:0] slot_mem;
-
-  assign it_index = CLUSTER_W'(it_cluster_q);
-  assign it_issue = it_on_q && it_spare_q < slot_spares_q[it_index];
-  assign it_last_spare = it_spare_q + 3'd1 >= slot_spares_q[it_index];
-  assign advance = !out_valid_q || rec_ready_i || !deliver_q;
-  assign slot_mem = MEM_IDX_W'(N_MEMS - 1) - slot_q;
-
-  assign s1_col = s1_spare_q >= s1_rows_q;
-  assign s1_col_index = s1_spare_q - s1_rows_q;
-  assign s1_row_entry = POS_W'(s1_rb_q) + POS_W'(1);
-  assign s1_offset = s1_col ? POS_W'(s1_rows_q) * s1_row_entry + POS_W'(s1_col_index) * POS_W'(COL_ENTRY_W)
-                            : POS_W'(s1_spare_q) * s1_row_entry;
-
-  assign s2_window = WINDOW_W'({WINDOW_W'(0), s2_stage_q} >> s2_pos_q);
-  assign s2_row_mask = ROW_W'((12'd1 << s2_rb_q) - 12'd1);
+  assign head       = order_q[head_q];
+  assign head_ready = used_q != '0 && held_q[head] && got_q[head] == len_q[head];
+  assign advance    = !out_valid_q || rec_ready_i || !deliver_q;
+  assign retire     = state_q == CH_READ && head_ready && advance && !abandon;
+  assign read_over  = all_walked && shifts_sent && markers_back && used_q == '0 && !out_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      it_on_q      <= 1'b0;
-      it_cluster_q <= '0;
-      it_spare_q   <= '0;
-      s1_valid_q   <= 1'b0;
-      s1_cluster_q <= '0;
-      s1_spare_q   <= '0;
-      s1_stage_q   <= '0;
-      s1_rows_q    <= '0;
-      s1_rb_q      <= '0;
-      s1_base_q    <= '0;
-      s2_valid_q   <= 1'b0;
-      s2_cluster_q <= '0;
-      s2_spare_q   <= '0;
-      s2_col_q     <= 1'b0;
-      s2_stage_q   <= '0;
-      s2_rb_q      <= '0;
-      s2_pos_q     <= '0;
-      out_valid_q  <= 1'b0;
-      out_q        <= '0;
-    end else if (abandon) begin
-      it_on_q     <= 1'b0;
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      used_q      <= '0;
+      order_q     <= '0;
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+    end else if (abandon || state_q == CH_IDLE) begin
+      head_q      <= '0;
+      tail_q      <= '0;
+      used_q      <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      if (state_q == CH_SHIFT && shifts_done && bits_done) begin
-        it_on_q      <= 1'b1;
-        it_cluster_q <= '0;
-        it_spare_q   <= '0;
-      end else if (it_on_q && advance) begin
-        if (it_last_spare) begin
-          it_spare_q   <= '0;
-          it_cluster_q <= it_cluster_q + 1'b1;
-          it_on_q      <= 32'(it_cluster_q) != N_CLUSTERS - 1;
-        end else begin
-          it_spare_q <= it_spare_q + 3'd1;
-        end
+      if (issue) begin
+        order_q[tail_q] <= pick;
+        tail_q          <= 32'(tail_q) == N_CLUSTERS - 1 ? '0 : tail_q + 1'b1;
       end
+      if (retire) begin
+        head_q <= 32'(head_q) == N_CLUSTERS - 1 ? '0 : head_q + 1'b1;
+      end
+      used_q <= used_q + (INDEX_W + 1)'(issue) - (INDEX_W + 1)'(retire);
 
       if (advance) begin
-        s1_valid_q    <= it_issue;
-        s1_cluster_q  <= it_index;
-        s1_spare_q    <= it_spare_q;
-        s1_stage_q    <= stage_q[it_index];
-        s1_rows_q     <= slot_rows_q[it_index];
-        s1_rb_q       <= slot_rb_q[it_index];
-        s1_base_q     <= POS_W'(SEG_MAX) - slot_seg_q[it_index];
+        out_valid_q   <= retire && !pad_q[head] && bits_q[head][0];
+        out_q.mem     <= mem_q[head];
+        out_q.cluster <= CLUSTER_W'(head);
+        out_q.col     <= col_q[head];
+        out_q.spare   <= index_q[head];
+        out_q.addr    <= bits_q[head][FIELD_W-1:1];
+      end
+    end
+  end
 
-        s2_valid_q    <= s1_valid_q;
-        s2_cluster_q  <= s1_cluster_q;
-        s2_spare_q    <= s1_col ? s1_col_index[1:0] : s1_spare_q[1:0];
-        s2_col_q      <= s1_col;
-        s2_stage_q    <= s1_stage_q;
-        s2_rb_q       <= s1_rb_q;
-        s2_pos_q      <= s1_base_q + s1_offset;
+  // FIELD WALK AND FIELD REGISTERS
+  // The slot's type is looked up every cycle. A cluster never issues in two
+  // consecutive cycles, so the lookup is ready for its next field.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_q        <= '0;
+      spare_q       <= '0;
+      walked_q      <= '0;
+      offset_q      <= '0;
+      slot_rows_q   <= '0;
+      slot_rb_q     <= '0;
+      slot_spares_q <= '0;
+      held_q        <= '0;
+      got_q         <= '0;
+      len_q         <= '0;
+      bits_q        <= '0;
+      mem_q         <= '0;
+      col_q         <= '0;
+      index_q       <= '0;
+      pad_q         <= '0;
+      mark_got_q    <= '0;
+      mark_bad_q    <= '0;
+    end else begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        slot_rows_q[c]   <= type_rows_q[type_at(c, slot_q[c])];
+        slot_rb_q[c]     <= type_rb_q[type_at(c, slot_q[c])];
+        slot_spares_q[c] <= type_spares_q[type_at(c, slot_q[c])];
 
-        out_valid_q   <= s2_valid_q && s2_window[0];
-        out_q.mem     <= slot_mem;
-        out_q.cluster <= s2_cluster_q;
-        out_q.col     <= s2_col_q;
-        out_q.spare   <= s2_spare_q;
-        out_q.addr    <= s2_col_q ? ROW_W'(s2_window[BIT_W:1]) : s2_window[ROW_W:1] & s2_row_mask;
+        if (state_q == CH_IDLE) begin
+          slot_q[c]     <= '0;
+          spare_q[c]    <= '0;
+          walked_q[c]   <= 1'b0;
+          offset_q[c]   <= '0;
+          held_q[c]     <= 1'b0;
+          mark_got_q[c] <= '0;
+          mark_bad_q[c] <= 1'b0;
+        end else if (abandon) begin
+          held_q[c] <= 1'b0;
+        end else begin
+          if (issue_to[c]) begin
+            offset_q[c] <= offset_q[c] + CHAIN_LEN_W'(field_len[c]);
+            held_q[c]   <= 1'b1;
+            got_q[c]    <= '0;
+            len_q[c]    <= field_len[c];
+            bits_q[c]   <= '0;
+            mem_q[c]    <= MEM_IDX_W'(N_MEMS - 1) - slot_q[c];
+            col_q[c]    <= field_col[c];
+            index_q[c]  <= field_index[c];
+            pad_q[c]    <= field_pad[c];
+            if (slot_last[c]) begin
+              spare_q[c]  <= '0;
+              slot_q[c]   <= slot_q[c] + 1'b1;
+              walked_q[c] <= 32'(slot_q[c]) == N_MEMS - 1;
+            end else begin
+              spare_q[c] <= spare_q[c] + 1'b1;
+            end
+          end else if (retire && 32'(head) == c) begin
+            held_q[c] <= 1'b0;
+          end
+
+          if (take_field[c]) begin
+            bits_q[c][got_q[c]] <= out_data_i[c];
+            got_q[c]            <= got_q[c] + 1'b1;
+          end
+          if (take_mark[c]) begin
+            if (out_data_i[c] != CHAIN_MARKER[mark_got_q[c][3:0]]) begin
+              mark_bad_q[c] <= 1'b1;
+            end
+            mark_got_q[c] <= mark_got_q[c] + 1'b1;
+          end
+        end
       end
     end
   end
@@ -284,21 +369,15 @@ module tj_fuse_chain
       length_ok_q   <= 1'b0;
       link_lost_q   <= 1'b0;
       fault_q       <= 1'b0;
-      slot_q        <= '0;
       len_slot_q    <= '0;
       len_add_q     <= 1'b0;
       count_q       <= '0;
       timer_q       <= '0;
-      slot_type_q   <= '0;
-      slot_seg_q    <= '0;
-      slot_rows_q   <= '0;
-      slot_rb_q     <= '0;
-      slot_spares_q <= '0;
+      cursor_q      <= '0;
+      len_type_q    <= '0;
       length_q      <= '0;
-      remaining_q   <= '0;
-      rx_left_q     <= '0;
+      pending_q     <= '0;
       sent_q        <= '0;
-      stage_q       <= '0;
       shift_q       <= '0;
       shift_data_q  <= '0;
       cmd_pending_q <= '0;
@@ -334,15 +413,8 @@ module tj_fuse_chain
         fault_q <= 1'b1;
       end
 
-      // returning bits
-      for (int c = 0; c < N_CLUSTERS; c++) begin
-        if (out_valid_i[c] && expecting[c]) begin
-          stage_q[c]   <= {out_data_i[c], stage_q[c][SEG_MAX-1:1]};
-          rx_left_q[c] <= rx_left_q[c] - 1'b1;
-        end
-      end
-
-      if ((state_q == CH_SHIFT || state_q == CH_MARKER) && shifts_done && !bits_done && !any_bit) begin
+      // A bit owed and none arriving, with every shift sent, is a lost bit.
+      if (state_q == CH_READ && shifts_sent && expecting != '0 && !any_bit) begin
         timer_q <= timer_q + 1'b1;
         if (timer_q == TIMER_W'(TIMEOUT - 1)) begin
           fault_q <= 1'b1;
@@ -351,18 +423,24 @@ module tj_fuse_chain
         timer_q <= '0;
       end
 
-      // lockstep shifts a cycle apart, the marker first in every chain
-      if (state_q == CH_SHIFT || state_q == CH_MARKER) begin
-        for (int c = 0; c < N_CLUSTERS; c++) begin
-          if (remaining_q[c] != '0 && !shift_q[c]) begin
-            remaining_q[c]  <= remaining_q[c] - 1'b1;
-            shift_q[c]      <= 1'b1;
-            shift_data_q[c] <= sent_q[c] < SENT_W'(MARKER_W) && CHAIN_MARKER[sent_q[c][3:0]];
-            if (sent_q[c] < SENT_W'(MARKER_W)) begin
-              sent_q[c] <= sent_q[c] + 1'b1;
-            end
+      // A field's shifts, a cycle apart, the marker first in every chain. The
+      // last field of a chain brings sixteen more for its marker.
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (issue_to[c]) begin
+          pending_q[c] <= PENDING_W'(field_len[c]) + (slot_last[c] && 32'(slot_q[c]) == N_MEMS - 1 ?
+                                                      PENDING_W'(MARKER_W) : '0);
+        end else if (pending_q[c] != '0 && !shift_q[c]) begin
+          pending_q[c]    <= pending_q[c] - 1'b1;
+          shift_q[c]      <= 1'b1;
+          shift_data_q[c] <= sent_q[c] < SENT_W'(MARKER_W) && CHAIN_MARKER[sent_q[c][3:0]];
+          if (sent_q[c] < SENT_W'(MARKER_W)) begin
+            sent_q[c] <= sent_q[c] + 1'b1;
           end
         end
+      end
+
+      if (state_q == CH_READ && !any_match && !all_walked) begin
+        cursor_q <= cursor_q + 1'b1;
       end
 
       if (out_valid_q && (rec_ready_i || !deliver_q)) begin
@@ -371,8 +449,7 @@ module tj_fuse_chain
 
       if (abandon) begin
         marker_ok_q   <= 1'b0;
-        remaining_q   <= '0;
-        rx_left_q     <= '0;
+        pending_q     <= '0;
         cmd_q         <= LCH_CLOSE;
         cmd_pending_q <= '1;
         state_q       <= CH_CLOSE;
@@ -388,11 +465,11 @@ module tj_fuse_chain
               fault_q     <= 1'b0;
               count_q     <= '0;
               deliver_q   <= deliver_i;
-              slot_q      <= '0;
               len_slot_q  <= '0;
               len_add_q   <= 1'b0;
               length_q    <= '0;
               sent_q      <= '0;
+              cursor_q    <= '0;
             end else if (commit_i) begin
               state_q       <= CH_COMMIT;
               link_lost_q   <= 1'b0;
@@ -406,13 +483,13 @@ module tj_fuse_chain
             len_add_q <= 32'(len_slot_q) < N_MEMS;
             if (32'(len_slot_q) < N_MEMS) begin
               for (int c = 0; c < N_CLUSTERS; c++) begin
-                slot_type_q[c] <= type_at(c, SLOT_W'(len_slot_q));
+                len_type_q[c] <= type_at(c, SLOT_W'(len_slot_q));
               end
               len_slot_q <= len_slot_q + 1'b1;
             end
             if (len_add_q) begin
               for (int c = 0; c < N_CLUSTERS; c++) begin
-                length_q[c] <= length_q[c] + CHAIN_LEN_W'(type_seg_q[slot_type_q[c]]);
+                length_q[c] <= length_q[c] + CHAIN_LEN_W'(type_seg_q[len_type_q[c]]);
               end
             end else if (32'(len_slot_q) == N_MEMS) begin
               state_q       <= CH_OPEN;
@@ -423,7 +500,7 @@ module tj_fuse_chain
 
           CH_OPEN: begin
             if (cmds_done) begin
-              state_q <= link_lost_q ? CH_CLOSE : CH_SLOT;
+              state_q <= link_lost_q ? CH_CLOSE : CH_READ;
               if (link_lost_q) begin
                 cmd_q         <= LCH_CLOSE;
                 cmd_pending_q <= '1;
@@ -431,48 +508,8 @@ module tj_fuse_chain
             end
           end
 
-          CH_SLOT: begin
-            for (int c = 0; c < N_CLUSTERS; c++) begin
-              slot_type_q[c] <= type_at(c, slot_q);
-            end
-            state_q <= CH_LOAD;
-          end
-
-          CH_LOAD: begin
-            for (int c = 0; c < N_CLUSTERS; c++) begin
-              slot_seg_q[c]    <= type_seg_q[slot_type_q[c]];
-              slot_rows_q[c]   <= type_rows_q[slot_type_q[c]];
-              slot_rb_q[c]     <= type_rb_q[slot_type_q[c]];
-              slot_spares_q[c] <= type_spares_q[slot_type_q[c]];
-              remaining_q[c]   <= type_seg_q[slot_type_q[c]];
-              rx_left_q[c]     <= type_seg_q[slot_type_q[c]];
-            end
-            state_q <= CH_SHIFT;
-          end
-
-          CH_SHIFT: begin
-            if (shifts_done && bits_done) begin
-              state_q <= CH_EXTRACT;
-            end
-          end
-
-          CH_EXTRACT: begin
-            if (!it_on_q && !s1_valid_q && !s2_valid_q && !out_valid_q) begin
-              if (32'(slot_q) == N_MEMS - 1) begin
-                state_q <= CH_MARKER;
-                for (int c = 0; c < N_CLUSTERS; c++) begin
-                  remaining_q[c] <= SEG_LEN_W'(MARKER_W);
-                  rx_left_q[c]   <= SEG_LEN_W'(MARKER_W);
-                end
-              end else begin
-                state_q <= CH_SLOT;
-                slot_q  <= slot_q + 1'b1;
-              end
-            end
-          end
-
-          CH_MARKER: begin
-            if (shifts_done && bits_done) begin
+          CH_READ: begin
+            if (read_over) begin
               state_q       <= CH_CLOSE;
               marker_ok_q   <= markers_found;
               cmd_q         <= LCH_CLOSE;

@@ -10,5 +10,6 @@ rtl/tj_fuse_seq.sv
 rtl/tj_fuse_regs.sv
 rtl/tj_fuse.sv
 rtl/chk/tj_fuse_chk.sv
+rtl/chk/tj_fuse_chain_chk.sv
 rtl/chk/tj_fuse_write_chk.sv
 dv/unit/fuse_ctrl/tb_fuse_ctrl.sv
