@@ -9,6 +9,7 @@ module tj_fuse_regs
     input  logic                                run_busy_i,
     input  logic                                boot_busy_i,
     input  logic                                links_ready_i,
+    input  logic                                chain_open_i,      // a chain load of APB or REGACC
     input  logic             [            63:0] boot_status_i,
     // pass
     output logic                                start_o,           // one cycle: PROGRAM accepted
@@ -114,8 +115,8 @@ module tj_fuse_regs
   end
 
   // ERROR CASES
-  // A PROGRAM write is refused for a busy unit first, then for a link that is
-  // not ready, then for a zero pulse width.
+  // A PROGRAM write is refused for a busy unit or an open chain load first,
+  // then for a link that is not ready, then for a zero pulse width.
   always_comb begin
     access_error = 1'b0;
     access_code  = ERR_NONE;
@@ -127,8 +128,9 @@ module tj_fuse_regs
       end else if (regs.addr == A_FUSE_PULSE && locked) begin
         access_error = 1'b1;
       end else if (program_cmd) begin
-        access_error = locked || !links_ready_i || pulse_q == '0;
-        access_code  = locked ? ERR_BUSY : !links_ready_i ? ERR_LINK : pulse_q == '0 ? ERR_CONFIG : ERR_NONE;
+        access_error = locked || chain_open_i || !links_ready_i || pulse_q == '0;
+        access_code  = locked || chain_open_i ? ERR_BUSY : !links_ready_i ? ERR_LINK :
+                       pulse_q == '0 ? ERR_CONFIG : ERR_NONE;
       end
     end
   end

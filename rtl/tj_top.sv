@@ -88,6 +88,7 @@ module tj_top
   net_status_t [N_CLUSTERS-1:0] link_status;
   logic [N_CLUSTERS-1:0] link_error;
   logic chain_taken;
+  logic [N_CLUSTERS-1:0] chain_open;
 
   // Diagnosis words of every cluster
   logic [N_CLUSTERS-1:0] diag_valid;
@@ -159,6 +160,8 @@ module tj_top
 
   // CLUSTER LINKS
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_link
+    assign chain_open[c] = chain_bus[c].open;
+
     tj_hub_chain #(
         .N_MEMS  (N_MEMS),
         .TYPE_MAP(TYPE_MAP[c*MAX_MEMS*TYPE_W+:MAX_MEMS*TYPE_W])
@@ -260,6 +263,7 @@ module tj_top
         .type_table_i (type_table),
         .run_busy_i   (sched_bus.busy),
         .boot_busy_i  (boot_busy),
+        .chain_open_i (chain_open != '0),
         .boot_status_i(boot_status),
         .busy_o       (fuse_busy),
         .err_valid_o  (err_valid[ERR_FUSE]),
@@ -316,7 +320,7 @@ module tj_top
     logic unused_fuse;  // read data and register requests of the left-out unit
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_fuse = ^{fuse_rdata, fuse_regs_bus.req, fuse_regs_bus.write, fuse_regs_bus.addr, fuse_regs_bus.wdata,
-                           boot_status};
+                           boot_status, chain_open};
   end
 
   // DIAGNOSIS LOG

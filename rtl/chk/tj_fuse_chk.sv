@@ -12,6 +12,7 @@ module tj_fuse_chk
     input logic        [           11:0]                  fuse_paddr_o,
     input logic        [    PULSE_W-1:0]                  pulse_width,
     input logic                                           busy_o,
+    input logic                                           chain_open_i,
     input logic                                           armed,
     input logic                                           chain_marker_ok,
     input logic                                           chain_link_lost,
@@ -108,6 +109,10 @@ module tj_fuse_chk
                    port_cmd_length == '0 && port_shift == '0 && port_shift_data == '0)
   else $error("tj_fuse_chk: chain port driven while the pass does not own it");
 
+  a_no_open_load_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_o |-> !chain_open_i)
+  else $error("tj_fuse_chk: a chain load over APB or REGACC is open during a pass");
+
   a_cmd_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) (port_cmd_req & cmd_busy) == '0)
   else $error("tj_fuse_chk: chain command while the previous one is unanswered");
@@ -166,6 +171,7 @@ bind tj_fuse tj_fuse_chk #(
     .fuse_paddr_o   (fuse_paddr_o),
     .pulse_width    (pulse_width),
     .busy_o         (busy_o),
+    .chain_open_i   (chain_open_i),
     .armed          (armed),
     .chain_marker_ok(chain_marker_ok),
     .chain_link_lost(chain_link_lost),

@@ -50,6 +50,7 @@ module tb_fuse_ctrl;
   type_entry_t [TYPES-1:0] type_table;
   logic                    run_busy = 1'b0;
   logic                    boot_busy = 1'b0;
+  logic                    apb_chain_open = 1'b0;
   logic        [     63:0] boot_status = '0;
   logic                    busy;
   logic                    err_valid;
@@ -77,6 +78,7 @@ module tb_fuse_ctrl;
       .type_table_i (type_table),
       .run_busy_i   (run_busy),
       .boot_busy_i  (boot_busy),
+      .chain_open_i (apb_chain_open),
       .boot_status_i(boot_status),
       .busy_o       (busy),
       .err_valid_o  (err_valid),
