@@ -334,9 +334,9 @@ package tj_dv_pkg;
 `include "tj_fault.svh"
 `include "tj_bira_model.svh"
 `include "tj_march_model.svh"
+`include "tj_fuse_model.svh"
 `include "tj_model.svh"
 `include "tj_diag_model.svh"
-`include "tj_fuse_model.svh"
 `include "tj_chain_model.svh"
 
 endpackage

@@ -144,23 +144,38 @@ class tj_fuse_model;
     return start;
   endfunction
 
-  // Records of every enabled spare in chain order: slot, then cluster, then the memory's rows
-  // and columns by index.
+  // Stream position of a spare's enable bit in its cluster's chain data stream. A memory
+  // without spares counts as its one pad bit.
+  function int field_offset(int cluster, int mem, bit col, int spare);
+    type_entry_t e = entry_of(cluster, mem);
+    int row_entry = 1 + int'(row_bits_of(e));
+    int offset = 0;
+    for (int slot = 0; slot < mems - 1 - mem; slot++) offset += int'(seg_len_of(entry_of(cluster, mems - 1 - slot)));
+    return col ? offset + int'(e.spare_rows) * row_entry + spare * COL_ENTRY_W : offset + spare * row_entry;
+  endfunction
+
+  // Records of every enabled spare in pass order: ascending field offset, then cluster. The
+  // key is unique per spare, so the map keeps exactly one record each.
   function void records_of(repair_state_t states[int], ref tj_fuse_record_t records[$]);
+    tj_fuse_record_t by_key[int];
     records.delete();
-    for (int slot = 0; slot < mems; slot++)
-      for (int c = 0; c < clusters; c++) begin
-        int m = mems - 1 - slot;
+    for (int c = 0; c < clusters; c++)
+      for (int m = 0; m < mems; m++) begin
         int num = c * MAX_MEMS + m;
         type_entry_t e = entry_of(c, m);
         repair_state_t st;
         if (!states.exists(num)) continue;
         st = states[num];
         for (int i = 0; i < int'(e.spare_rows); i++)
-          if (st.row_en[i]) records.push_back('{cluster: c, mem: m, col: 0, spare: i, addr: int'(st.row_addr[i])});
+          if (st.row_en[i])
+            by_key[field_offset(c, m, 0, i)*MAX_CLUSTERS+c] = '{cluster: c, mem: m, col: 0, spare: i,
+                                                                  addr: int'(st.row_addr[i])};
         for (int j = 0; j < int'(e.spare_cols); j++)
-          if (st.col_en[j]) records.push_back('{cluster: c, mem: m, col: 1, spare: j, addr: int'(st.col_bit[j])});
+          if (st.col_en[j])
+            by_key[field_offset(c, m, 1, j)*MAX_CLUSTERS+c] = '{cluster: c, mem: m, col: 1, spare: j,
+                                                                  addr: int'(st.col_bit[j])};
       end
+    foreach (by_key[key]) records.push_back(by_key[key]);
   endfunction
 
   // DECODING

@@ -358,21 +358,22 @@ class tj_model;
   endfunction
 
   // FUSE PASS
-  // Records of a pass as captured with MG_CAPTURE_NEW from the final states, in chain order
-  // (slot, then cluster, then the memory's rows and columns by index).
+  // Records of a pass as captured with MG_CAPTURE_NEW from the final states, in the pass order
+  // of the fuse model.
   function void pass_records(ref tj_fuse_record_t records[$]);
-    records.delete();
-    for (int slot = 0; slot < mems; slot++)
-      for (int c = 0; c < clusters; c++) begin
-        int m = mems - 1 - slot;
+    tj_fuse_model order = new();
+    repair_state_t states[int];
+    order.clusters = clusters;
+    order.mems = mems;
+    order.types = types;
+    order.type_map = type_map;
+    for (int c = 0; c < clusters; c++)
+      for (int m = 0; m < mems; m++) begin
         type_entry_t e = entry_of(c, m);
         repair_state_t st = outcome[c][m] != null ? outcome[c][m].final_state : state_clean(e, start_state[c][m]);
-        st = state_new_only(st);
-        for (int i = 0; i < int'(e.spare_rows); i++)
-          if (st.row_en[i]) records.push_back('{cluster: c, mem: m, col: 0, spare: i, addr: int'(st.row_addr[i])});
-        for (int j = 0; j < int'(e.spare_cols); j++)
-          if (st.col_en[j]) records.push_back('{cluster: c, mem: m, col: 1, spare: j, addr: int'(st.col_bit[j])});
+        states[c*MAX_MEMS+m] = state_new_only(st);
       end
+    order.records_of(states, records);
   endfunction
 
   // Repair state of one memory after boot from valid passes, oldest first. A later record for
