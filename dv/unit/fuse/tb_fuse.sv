@@ -175,7 +175,7 @@ module tb_fuse;
     for (int c = 0; c < 3; c++) for (int m = 0; m < 4; m++) map[(c*MAX_MEMS+m)*TYPE_W+:TYPE_W] = TYPE_W'((c + m) % 3);
     store.set_layout(3, 4, types, map);
 
-    // chain order against the model's own pass records
+    // pass order against the chain stream, and the fuse model against the chip model
     chip.clusters = 3;
     chip.mems = 4;
     chip.types = types;
@@ -195,13 +195,11 @@ module tb_fuse;
         states[c*MAX_MEMS+m] = st;
         chip.start_state[c][m] = st;
       end
+    stream_order(3, 4, types, map, states, expected);
+    chip.pass_records(records);
+    compare_records("chip model", records, expected);
     store.records_of(states, records);
-    chip.pass_records(expected);
-    check(records.size() == expected.size(), $sformatf("%0d records, model %0d", records.size(), expected.size()));
-    foreach (records[k])
-      if (k < expected.size())
-        check(records[k] == expected[k], $sformatf("record %0d %s, model %s", k, tj_fuse_model::record_text(records[k]),
-                                                   tj_fuse_model::record_text(expected[k])));
+    compare_records("fuse model", records, expected);
 
     // a later pass wins for the same spare and leaves the others alone
     void'(store.append(records));
@@ -234,6 +232,48 @@ module tb_fuse;
     store.merge(merged);
     check(merged[1*MAX_MEMS+0].row_en[2] == states[1*MAX_MEMS+0].row_en[2], "invalid pass merged");
   endtask
+
+  // Records ordered by walking each cluster's data stream bit by bit, slot 0 first, and taking
+  // the enable bits at each stream position in cluster order.
+  function automatic void stream_order(int clusters, int mems, type_entry_t types[TYPES],
+                                       logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] map, repair_state_t states[int],
+                                       ref tj_fuse_record_t records[$]);
+    tj_fuse_record_t at[MAX_CLUSTERS][int];
+    int longest = 0;
+    records.delete();
+    for (int c = 0; c < clusters; c++) begin
+      int position = 0;
+      for (int slot = 0; slot < mems; slot++) begin
+        int m = mems - 1 - slot;
+        type_entry_t e = types[int'(map[(c*MAX_MEMS+m)*TYPE_W+:TYPE_W])];
+        int row_bits = int'(e.addr_bits) - int'(e.col_bits);
+        repair_state_t st = states[c*MAX_MEMS+m];
+        if (e.spare_rows == 0 && e.spare_cols == 0) position++;
+        for (int i = 0; i < int'(e.spare_rows); i++) begin
+          if (st.row_en[i]) at[c][position] = '{cluster: c, mem: m, col: 0, spare: i, addr: int'(st.row_addr[i])};
+          position += 1 + row_bits;
+        end
+        for (int j = 0; j < int'(e.spare_cols); j++) begin
+          if (st.col_en[j]) at[c][position] = '{cluster: c, mem: m, col: 1, spare: j, addr: int'(st.col_bit[j])};
+          position += 9;
+        end
+      end
+      if (position > longest) longest = position;
+    end
+    for (int position = 0; position < longest; position++)
+      for (int c = 0; c < clusters; c++)
+        if (at[c].exists(position)) records.push_back(at[c][position]);
+  endfunction
+
+  function automatic void compare_records(string name, tj_fuse_record_t records[$], tj_fuse_record_t expected[$]);
+    check(records.size() == expected.size(), $sformatf("%s: %0d records, expected %0d", name, records.size(),
+                                                       expected.size()));
+    foreach (records[k])
+      if (k < expected.size())
+        check(records[k] == expected[k], $sformatf("%s: record %0d %s, expected %s", name, k,
+                                                   tj_fuse_model::record_text(records[k]),
+                                                   tj_fuse_model::record_text(expected[k])));
+  endfunction
 
   function automatic string tj_dv_pkg_state_text(repair_state_t st);
     string text = "";

@@ -488,12 +488,31 @@ module tb_model;
     model.start_state[1][1].col_en[0] = 1'b1;
     model.start_state[1][1].col_bit[0] = 2;
 
-    // new spares in slot order, then cluster
+    // new spares by field offset: 1.1 R0 at 0, 1.1 C0 at 14, 0.0 R1 at 23 + 7
     model.pass_records(records);
     check(records.size() == 3, $sformatf("%0d records", records.size()));
     if (records.size() == 3)
       check(records[0] == tj_fuse_record_t'{1, 1, 0, 0, 7} && records[1] == tj_fuse_record_t'{1, 1, 1, 0, 2} &&
-            records[2] == tj_fuse_record_t'{0, 0, 0, 1, 9}, "records in chain order");
+            records[2] == tj_fuse_record_t'{0, 0, 0, 1, 9}, "records in pass order");
+
+    // Spares of both clusters in slot 0 interleave by offset, and the cluster breaks a tie.
+    begin
+      tj_fuse_record_t expected[$] = '{'{1, 1, 0, 0, 7}, '{0, 1, 0, 1, 4}, '{0, 1, 1, 0, 6}, '{1, 1, 1, 0, 2},
+                                       '{0, 0, 0, 1, 9}};
+      repair_state_t keep = model.start_state[0][1];
+      model.start_state[0][1].row_en[1] = 1'b1;
+      model.start_state[0][1].row_addr[1] = 4;
+      model.start_state[0][1].col_en[0] = 1'b1;
+      model.start_state[0][1].col_bit[0] = 6;
+      model.pass_records(records);
+      check(records.size() == expected.size(), $sformatf("%0d records interleaved", records.size()));
+      foreach (expected[k])
+        if (k < records.size())
+          check(records[k] == expected[k], $sformatf("interleaved record %0d %s, expected %s", k,
+                                                     tj_fuse_model::record_text(records[k]),
+                                                     tj_fuse_model::record_text(expected[k])));
+      model.start_state[0][1] = keep;
+    end
 
     // later pass wins on the same spare
     passes = '{'{0, 0, 0, 1, 9}, '{0, 0, 1, 0, 5}, '{0, 0, 0, 1, 12}, '{1, 0, 0, 0, 4}};
