@@ -1,4 +1,6 @@
++incdir+dv/model
 rtl/tj_pkg.sv
+dv/model/tj_dv_pkg.sv
 rtl/tj_fuse_pkg.sv
 rtl/tj_regacc_if.sv
 rtl/tj_fuse_rd_if.sv

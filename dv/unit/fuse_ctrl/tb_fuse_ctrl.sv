@@ -178,50 +178,67 @@ module tb_fuse_ctrl;
       return w;
     endfunction
 
-    // Records of the new spares in chain order: slot, cluster, rows, columns.
-    function record_queue_t expected_records();
-      record_queue_t records;
-      for (int slot = 0; slot < NM; slot++) begin
-        for (int c = 0; c < NC; c++) begin
-          int m = NM - 1 - slot;
-          type_entry_t e = type_of(c, m);
-          for (int i = 0; i < int'(e.spare_rows); i++)
-          if (row_en[c][m][i] && !row_com[c][m][i]) records.push_back(record_word(c, m, 0, i, row_addr[c][m][i]));
-          for (int j = 0; j < int'(e.spare_cols); j++)
-          if (col_en[c][m][j] && !col_com[c][m][j]) records.push_back(record_word(c, m, 1, j, col_bit[c][m][j]));
-        end
-      end
-      return records;
+    // Records of one repair state per memory, in the pass order of the model.
+    function record_queue_t ordered(repair_state_t states[int]);
+      tj_dv_pkg::tj_fuse_model order = new();
+      tj_dv_pkg::tj_fuse_record_t records[$];
+      type_entry_t all_types[TYPES];
+      record_queue_t words;
+      foreach (all_types[t]) all_types[t] = t < USED_TYPES ? types[t] : '0;
+      order.set_layout(NC, NM, all_types, MAP);
+      order.records_of(states, records);
+      foreach (records[k])
+        words.push_back(record_word(records[k].cluster, records[k].mem, records[k].col, records[k].spare,
+                                    records[k].addr));
+      return words;
     endfunction
 
-    // Records decoded from the bits each chain gives out, for chains that are
-    // not what the type table says.
+    // Records of the new spares.
+    function record_queue_t expected_records();
+      repair_state_t states[int];
+      for (int c = 0; c < NC; c++) begin
+        for (int m = 0; m < NM; m++) begin
+          repair_state_t st = '0;
+          for (int i = 0; i < 4; i++) begin
+            st.row_en[i] = row_en[c][m][i] && !row_com[c][m][i];
+            st.row_addr[i] = ROW_W'(row_addr[c][m][i]);
+          end
+          for (int j = 0; j < 2; j++) begin
+            st.col_en[j] = col_en[c][m][j] && !col_com[c][m][j];
+            st.col_bit[j] = BIT_W'(col_bit[c][m][j]);
+          end
+          states[c*MAX_MEMS+m] = st;
+        end
+      end
+      return ordered(states);
+    endfunction
+
+    // Records decoded from the bits each chain gives out, at the positions the
+    // type table gives, for chains that are not what the type table says.
     function record_queue_t decode_streams(bit_queue_t streams[NC]);
-      int position[NC];
-      record_queue_t records;
-      foreach (position[c]) position[c] = 0;
-      for (int slot = 0; slot < NM; slot++) begin
-        for (int c = 0; c < NC; c++) begin
+      repair_state_t states[int];
+      for (int c = 0; c < NC; c++) begin
+        int p = 0;
+        for (int slot = 0; slot < NM; slot++) begin
           int m = NM - 1 - slot;
           type_entry_t e = type_of(c, m);
           int rb = row_bits(e);
-          int p = position[c];
+          repair_state_t st = '0;
           for (int i = 0; i < int'(e.spare_rows); i++) begin
-            int addr = 0;
-            for (int k = 0; k < rb; k++) addr |= int'(streams[c][p+1+k]) << k;
-            if (streams[c][p]) records.push_back(record_word(c, m, 0, i, addr));
+            st.row_en[i] = streams[c][p];
+            for (int k = 0; k < rb; k++) st.row_addr[i][k] = streams[c][p+1+k];
             p += 1 + rb;
           end
           for (int j = 0; j < int'(e.spare_cols); j++) begin
-            int addr = 0;
-            for (int k = 0; k < 8; k++) addr |= int'(streams[c][p+1+k]) << k;
-            if (streams[c][p]) records.push_back(record_word(c, m, 1, j, addr));
+            st.col_en[j] = streams[c][p];
+            for (int k = 0; k < 8; k++) st.col_bit[j][k] = streams[c][p+1+k];
             p += 9;
           end
-          position[c] += seg_length(e);
+          if (e.spare_rows == 0 && e.spare_cols == 0) p++;
+          states[c*MAX_MEMS+m] = st;
         end
       end
-      return records;
+      return ordered(states);
     endfunction
 
     function bit [15:0] crc16(bit_queue_t bits);
