@@ -2693,8 +2693,8 @@ Requests that meet
        new length in a read that starts 2 x N_MEMS cycles or more after the
        write completes.
    * - PROGRAM while a chain opened over APB or REGACC is open
-     - Accepted, and the open load is closed without update (see `Program
-       pass`_)
+     - PSLVERR, ERR_BUSY, nothing starts. The chain stays open, and its
+       UPDATE still succeeds (see `Program pass`_).
    * - CTRL.RELEASE during a fuse pass
      - Accepted. repair_done rises if it was low, DN_RELEASE goes to every
        ready cluster, and the pass goes on.
@@ -3039,11 +3039,17 @@ crc = (crc << 1) XOR (0x1021 if crc[15] XOR b else 0). A pass is valid when
 its majority count fits in what remains of the array and the CRC over its
 header and records equals the stored CRC.
 
-Within a pass records are in chain order: slot first (slot 0 is collar
-N_MEMS-1), then cluster, and within one memory its spare rows by index and
-then its spare columns by index. A record is written for every enabled spare
-that the chain delivers. Where two valid passes name the same spare (memory,
-row or column, spare index), the later pass wins.
+Within a pass the records are sorted by field offset and then by cluster.
+The field offset of a spare is the position of its enable bit in the data
+stream of its cluster's chain (see `Chain order`_). For a memory in slot s
+it is the sum of the segment lengths of slots 0 to s-1 of that cluster, plus
+i(1 + rb) for spare row i, or Rs(1 + rb) + 9j for spare column j. L, Rs and
+rb come from the type entry of the memory, and a memory without spares
+counts L = 1. Offsets are below 2,112, and no two spares have the same key.
+A boot load starts every chain in the same cycle and shifts it at one pace,
+so this is the order in which it needs the records. A record is written for
+every enabled spare that the chain delivers. Where two valid passes name the
+same spare (memory, row or column, spare index), the later pass wins.
 
 Program pass
 ~~~~~~~~~~~~
@@ -3064,17 +3070,16 @@ leaves FUSE_STATUS as it was.
 Case                                                     Code
 ======================================================== ==============
 A run, a boot or a pass is busy                          ERR_BUSY
+A chain opened over APB or REGACC is open (any cluster)  ERR_BUSY
 A present cluster's link is not ready                    ERR_LINK
 FUSE_PULSE is zero                                       ERR_CONFIG
 ======================================================== ==============
 
-A chain opened over APB or REGACC does not refuse the PROGRAM write. The
-pass takes the chain over, and the hub closes the open load without update
-as the pass starts, so CHAIN_CTRL.open reads 0 in every access after the
-PROGRAM write. After the pass a CHAIN_DATA write to that load shifts nothing,
-and its UPDATE sets CHAIN_CTRL.error and records ERR_CHAIN (see `APB chain
-access`_). The collars keep their active registers, because no UPDATE
-reaches them. Software closes or updates its chain before it writes PROGRAM.
+A PROGRAM write refused for an open chain sends no chain command and
+touches no fuse pin. The open load keeps its state, so CHAIN_CTRL.open
+still reads 1, and its CHAIN_DATA writes and its UPDATE work as if the
+PROGRAM write had not been made. Software closes or updates its chain
+before it writes PROGRAM.
 
 A pass runs as follows:
 
@@ -3116,35 +3121,62 @@ pulse does not shorten it.
 Read-out
 ^^^^^^^^
 
-Both read-outs shift the chains the same way, in lockstep by slot. Each
-cluster gets LCH_OPEN_NEW with its chain length from the type table and
-TYPE_MAP, and the shifts start when every cluster has answered. The answer
-carries the result of the cluster's length check (see `Marker and
-update`_), and a cluster that answers with marker_ok = 0 counts as a
-misplaced marker. In slot s
-every cluster shifts the segment length of its collar N_MEMS-1-s, with the
-spacing of `Chain stream`_, and a cluster with a shorter segment idles. The
-first 16 shifts of every chain carry the marker 0xC3A5, LSB first, and
-every later shift carries a zero.
-Once every bit of the slot is back from every cluster, whatever the link
-latency, the slot's records are decoded cluster by cluster. The next slot
-starts after that, and in the second read-out only after its records are
-programmed. After the last slot 16 more shifts bring every marker out, and
-the controller checks the last 16 bits of each chain itself, because no
-LCH_UPDATE is sent. LCH_CLOSE then goes to every cluster.
+Both read-outs run the same way. Each cluster gets LCH_OPEN_NEW with its
+chain length from the type table and TYPE_MAP, and shifting starts when
+every cluster has answered. The answer carries the result of the cluster's
+length check (see `Marker and update`_), and a cluster that answers with
+marker_ok = 0 counts as a misplaced marker.
 
-We stage one slot of every cluster and nothing more: a 66-bit buffer per
-cluster, 2,112 bits at 32 clusters, and two 66-bit copies in the record
-decode pipeline.
+Each chain is read field by field. A field is the enable and address bits
+of one spare, or the pad bit of a memory without spares, and every cluster
+walks its own fields in stream order. An offset cursor starts at 0. In each
+cycle the field of the lowest cluster whose next field starts at the cursor
+is issued, and when no cluster has a field there the cursor moves on by
+one. Fields are therefore issued in the record order of `Pass format`_.
+An issued field is shifted out of its chain, one shift per bit, with the
+spacing of `Chain stream`_. The first 16 shifts of every chain carry the
+marker 0xC3A5, LSB first, and every later shift carries a zero. The last
+field of a chain is followed by 16 more shifts that bring its marker out.
 
-A record is decoded for every spare whose enable bit is set. A memory
-without spares has a pad bit and no record. A row record carries the rb
-address bits of the segment with the bits above them zero, and a column
-record carries its 8 bit-index bits in [20:13] with [23:21] zero.
+Every cluster has one field register, which the bits coming back from its
+chain fill whatever the link latency. A cluster's next field is issued only
+after the previous one has left the register, and fields leave in the order
+they were issued. A field whose enable bit is set becomes a record, and a
+pad or a disabled spare gives none. In the second read-out a record leaves
+only when it is programmed, and the read-out waits for it. Any such pause
+between the shifts of a chain is allowed, because LCH_OPEN_NEW has run the
+length check (see `Marker and update`_). The controller checks the 16
+marker bits of each chain itself, because no LCH_UPDATE is sent, and
+LCH_CLOSE then goes to every cluster.
 
-A chain bit that arrives when the slot expects none, or no expected bit for
-1,024 cycles, counts as a misplaced marker. A link that goes down during a
-read-out ends it at once, and the chains are closed.
+A row record carries the rb address bits of its field with the bits above
+them zero, and a column record carries its 8 bit-index bits in [20:13]
+with [23:21] zero.
+
+A chain bit that arrives while its cluster expects none, or no expected
+bit for 1,024 cycles, counts as a misplaced marker. A link that goes down
+during a read-out ends it at once, and the chains are closed.
+
+We stage one field per cluster and one record. The field registers hold
+12 bits each, 384 bits at 32 clusters, and the record on its way to the
+writer holds 24. Besides these, each cluster keeps its walk position and
+next field offset, and a queue of cluster numbers keeps the issue order.
+
+A field of b bits takes 2b - 1 cycles to shift, and its register is free
+about one link round trip and three cycles after its last shift. Chains
+shift in parallel while their next fields are close in offset, and each
+chain waits one round trip per field. The count read-out takes the times
+below, from the first shift to LCH_CLOSE. In the second read-out the
+programming of the records sets the pace. These figures come from a
+simulation of tj_fuse_chain alone with a fixed round trip of 9 cycles from
+a shift to its returning bit, and no make target measures them.
+
+============================================ ============ ==============
+Layout                                       Chain bits   Cycles
+============================================ ============ ==============
+Default build, 2 clusters of 4 memories      62 and 200   721
+32 clusters of 32 memories, 66-bit segments  2,112 each   8,308
+============================================ ============ ==============
 
 Programming order
 ^^^^^^^^^^^^^^^^^
