@@ -3166,10 +3166,11 @@ A field of b bits takes 2b - 1 cycles to shift, and its register is free
 about one link round trip and three cycles after its last shift. Chains
 shift in parallel while their next fields are close in offset, and each
 chain waits one round trip per field. The count read-out takes the times
-below, from the first shift to LCH_CLOSE. In the second read-out the
-programming of the records sets the pace. These figures come from a
-simulation of tj_fuse_chain alone with a fixed round trip of 9 cycles from
-a shift to its returning bit, and no make target measures them.
+below, from the first shift to the end of the read-out. In the second
+read-out the programming of the records sets the pace. These figures come
+from a simulation of tj_fuse_chain alone with a fixed round trip of 9
+cycles from a shift to its returning bit, and no make target measures
+them.
 
 ============================================ ============ ==============
 Layout                                       Chain bits   Cycles
