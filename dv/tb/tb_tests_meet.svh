@@ -13,14 +13,27 @@ function automatic int table_length(type_entry_t types[TYPES], int cluster);
 endfunction
 
 // PROGRAM WITH AN APB CHAIN OPEN
-// The pass takes the chain over and closes the APB load, which then behaves as if no chain
-// were open. A RELEASE written during the pass is taken without an error.
+// The PROGRAM write is refused with ERR_BUSY before any fuse read or pulse, and the open load
+// goes on as if nothing had happened: its remaining words and its UPDATE land in the collars.
 class test_meet_program_open extends tb_fuse_test;
+  localparam int WATCH_CYCLES = 2000;  // far past the first walk read of a started pass
+
   virtual task body();
     bit ok;
     int list[$];
+    int candidates[$];
+    int length;
     bit [31:0] word;
+    bit [31:0] fuse_status;
+    bit [31:0] error_address;
+    bit [31:0] error_count;
+    bit [31:0] status;
+    bit in_stream[$];
+    bit out_stream[$];
+    longint unsigned from;
     tj_fuse_record_t records[$];
+    repair_state_t load[int];
+    repair_state_t captured[int];
 
     require_fuse(ok);
     if (!ok) return;
@@ -39,33 +52,77 @@ class test_meet_program_open extends tb_fuse_test;
       return;
     end
 
-    // open load with one word in
+    // load for cluster 0, drawn apart from the run's repairs
+    spare_memories(list);
+    foreach (list[k]) if (list[k] / MAX_MEMS == 0) candidates.push_back(list[k]);
+    if (candidates.size() == 0) begin
+      env.fail("cluster 0 has no memory with spares to load");
+      return;
+    end
+    for (int tries = 0; tries < 200 && load.size() < 4; tries++) void'(add_spare(candidates, load));
+    length = env.chain_length(0);
+    env.encode_chain(0, load, in_stream);
+    env.apb.write(REG_ERROR, 32'h0);
+    env.apb.read(REG_FUSE_STATUS, fuse_status);
+    env.apb.read(REG_FUSE_ERR_ADDR, error_address);
+    env.apb.read(REG_FUSE_ERR_COUNT, error_count);
+
+    // open load with its first word in
     env.chain_command(0, CHAIN_OPEN_ALL);
-    env.chain_command(0, -1, $urandom);
     env.apb.read(REG_CHAIN_CTRL, word);
-    env.check(word[1] && !word[2], $sformatf("CHAIN_CTRL 0x%08h before the pass, expected open", word));
+    env.check(word[1] && !word[2] && int'(word[27:16]) == length,
+              $sformatf("CHAIN_CTRL 0x%08h after OPEN_ALL, expected open with length %0d", word, length));
+    shift_word(0, in_stream, out_stream);
 
-    fork
-      program_expecting_success(records, "PROGRAM with an APB chain open");
-      release_during_pass();
-    join
-    commit_all();
-
-    // the APB load is gone
+    // refused PROGRAM
+    from = cycle;
+    env.apb.write(REG_FUSE_CTRL, 32'h1, 1'b1);
+    env.apb.read(REG_FUSE_STATUS, word);
+    env.check(word == fuse_status, $sformatf("FUSE_STATUS 0x%08h after the refused PROGRAM, expected 0x%08h", word,
+                                             fuse_status));
+    env.apb.read(REG_STATUS, status);
+    env.check(!status[STATUS_FUSE_BUSY], $sformatf("STATUS 0x%08h shows fuse busy after the refused PROGRAM", status));
+    check_error(ERR_BUSY, "after PROGRAM with an APB chain open");
+    env.idle(WATCH_CYCLES);
+    env.check(tb_fuse_pkg::reads_between(from, cycle) == 0 && tb_fuse_pkg::pulses_between(from, cycle) == 0,
+              $sformatf("%0d fuse reads and %0d pulses after the refused PROGRAM", tb_fuse_pkg::reads_between(
+                        from, cycle), tb_fuse_pkg::pulses_between(from, cycle)));
+    env.apb.read(REG_FUSE_STATUS, word);
+    env.check(word == fuse_status, $sformatf("FUSE_STATUS 0x%08h %0d cycles after the refused PROGRAM, expected 0x%08h",
+                                             word, WATCH_CYCLES, fuse_status));
+    env.apb.read(REG_FUSE_ERR_ADDR, word);
+    env.check(word == error_address, $sformatf("FUSE_ERR_ADDR 0x%08h after the refused PROGRAM, expected 0x%08h", word,
+                                               error_address));
+    env.apb.read(REG_FUSE_ERR_COUNT, word);
+    env.check(word == error_count, $sformatf("FUSE_ERR_COUNT 0x%08h after the refused PROGRAM, expected 0x%08h", word,
+                                             error_count));
     env.apb.read(REG_CHAIN_CTRL, word);
-    env.check(!word[0] && !word[1] && !word[2] && word[12:8] == 0,
-              $sformatf("CHAIN_CTRL 0x%08h after the pass, expected cluster 0 closed without error", word));
-    env.apb.write(REG_CHAIN_DATA, 32'hFFFF_FFFF);
-    env.check_waits("CHAIN_DATA write after the pass", 5);
-    env.apb.read(REG_CHAIN_DATA, word);
-    env.check(word == 0, $sformatf("CHAIN_DATA 0x%08h after a write with the load closed", word));
-    env.apb.write(REG_CHAIN_CTRL, 32'(CHAIN_UPDATE));
-    env.check_waits("UPDATE after the pass", 5);
-    env.apb.read(REG_CHAIN_CTRL, word);
-    env.check(word[2] && !word[1], $sformatf("CHAIN_CTRL 0x%08h after UPDATE of the closed load", word));
-    check_error(ERR_CHAIN, "after UPDATE of the closed load");
+    env.check(word[1] && !word[2] && !word[0] && word[12:8] == 0,
+              $sformatf("CHAIN_CTRL 0x%08h after the refused PROGRAM, expected cluster 0 still open", word));
 
-    // repair ports untouched by the abandoned load
+    // rest of the load and its UPDATE
+    for (int k = 32; k < length; k += 32) shift_word(k, in_stream, out_stream);
+    env.chain_command(0, CHAIN_UPDATE);
+    env.check_waits("UPDATE after the refused PROGRAM", 23 + env.round_trip(0), env.chain_waits);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(!word[1] && !word[2], $sformatf("CHAIN_CTRL 0x%08h after UPDATE, expected closed without error", word));
+    check_error(ERR_NONE, "after UPDATE of the load");
+
+    // captured contents, then the loaded spares at the repair ports
+    env.decode_chain(0, out_stream, captured);
+    for (int m = 0; m < N_MEMS; m++) begin
+      int num = tb_env::number(0, m);
+      env.check(captured[num] == tb_env::spares_only(env.active_of(num)),
+                $sformatf("memory %s captured%s, expected%s", tb_scoreboard::mem_name(num),
+                          tb_env::state_text(captured[num]), tb_env::state_text(env.active_of(num))));
+    end
+    for (int m = 0; m < N_MEMS; m++) begin
+      int num = tb_env::number(0, m);
+      repair_state_t st = load.exists(num) ? load[num] : '0;
+      st.row_committed = st.row_en;
+      st.col_committed = st.col_en;
+      env.active[num] = state_clean(env.entry_of(num), st);
+    end
     for (int c = 0; c < N_CLUSTERS; c++)
       for (int m = 0; m < N_MEMS; m++) begin
         int num = tb_env::number(c, m);
@@ -75,18 +132,17 @@ class test_meet_program_open extends tb_fuse_test;
       end
   endtask
 
-  task release_during_pass();
+  // The CHAIN_DATA write of bits k to k+31 and the out-stream bits it returns.
+  task shift_word(int k, bit in_stream[$], ref bit out_stream[$]);
+    bit [31:0] data = '0;
     bit [31:0] word;
-    int polls = 0;
-    do begin
-      env.apb.read(REG_STATUS, word);
-      polls++;
-    end while (!word[STATUS_FUSE_BUSY] && polls < 200);
-    env.check(word[STATUS_FUSE_BUSY], "the pass never showed fuse busy");
-    env.apb.write(REG_CTRL, CTRL_RELEASE);
-    env.apb.read(REG_STATUS, word);
-    env.check(word[STATUS_FUSE_BUSY] && word[STATUS_REPAIR_DONE],
-              $sformatf("STATUS 0x%08h after RELEASE, expected fuse busy and repair_done", word));
+    int length = in_stream.size();
+    for (int b = 0; b < 32 && k + b < length; b++) data[b] = in_stream[k+b];
+    env.chain_command(0, -1, data);
+    env.check_waits($sformatf("chain shift at bit %0d", k), 2 * (length - k < 32 ? length - k : 32) + 10 +
+                    env.round_trip(0), env.chain_waits);
+    env.apb.read(REG_CHAIN_DATA, word);
+    for (int b = 0; b < 32 && k + b < length; b++) out_stream.push_back(word[b]);
   endtask
 endclass
 
