@@ -374,12 +374,20 @@ class test_diag_clear extends tb_diag_test;
 endclass
 
 // LIVE READS AND CLEAR
-// Two memories with a failing column run in diagnosis while entries are read as they arrive,
-// each against the model. DIAG_CLEAR then lands in the middle of the word stream, so the log
-// must end as an exact tail of the model's words, with nothing lost or stored twice.
+// Two memories run in diagnosis while entries are read as they arrive, each against the model.
+// DIAG_CLEAR then lands in the middle of the word stream, so the log must end as an exact tail
+// of the model's words, with nothing lost or stored twice.
 class test_diag_live extends tb_diag_test;
+  // One entry read takes about 90 cycles. A stuck cell in every eighth row of one mux column,
+  // read six times in a row by each of five elements, gives 240 words per memory at about one
+  // word in 32 cycles, so the log grows by about three entries per read.
+  localparam int READS_PER_WORD = 6;
+  localparam int READ_ELEMENTS = 5;
+  localparam int ROW_STEP = 8;
+
   virtual task body();
     int list[$];
+    int reads[$];
     tj_log_entry_t words[$];
     bit done;
     bit cleared;
@@ -387,7 +395,8 @@ class test_diag_live extends tb_diag_test;
     int cut;
     process::self().srandom(env.seed);
     env.set_budget(1000);
-    env.load_program(column_program('{1}));
+    repeat (READ_ELEMENTS) reads.push_back(READS_PER_WORD);
+    env.load_program(column_program(reads));
     open_tap();
     clear_log();
     for (int c = 0; c < N_CLUSTERS && list.size() < 2; c++)
@@ -396,7 +405,12 @@ class test_diag_live extends tb_diag_test;
         if (env.entry_of(num).addr_bits == 8 && env.entry_of(num).spare_cols != 0) list.push_back(num);
       end
     env.enable_only(list);
-    foreach (list[k]) stuck_bit(list[k], $urandom_range(int'(env.entry_of(list[k]).width) - 1));
+    foreach (list[k]) begin
+      tj_fault_map map = env.fault_map(list[k]);
+      type_entry_t e = env.entry_of(list[k]);
+      int bit_index = $urandom_range(int'(e.width) - 1);
+      for (int row = 0; row < row_count(e); row += ROW_STEP) void'(map.add_cell(STUCK1, row, 0, bit_index));
+    end
 
     // words of both memories in launch order, which the log shows first
     foreach (srams[num]) srams[num].scramble_contents();
@@ -449,6 +463,7 @@ class test_diag_live extends tb_diag_test;
     end
     read_log();
     cut = words.size() - log.size();
+    $display("[%0d] %0d entries read during the run, %0d of %0d words cleared", cycle, live_reads, cut, words.size());
     env.check(live_reads > 10, $sformatf("only %0d entries read during the run", live_reads));
     env.check(cut >= 60 && cut <= 256, $sformatf("%0d of %0d words cleared", cut, words.size()));
     expected.clear();
