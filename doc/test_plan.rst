@@ -28,7 +28,17 @@ Unit and model tests
        verdict equals the solver's, and the three-string instance builds from the same source.
    * - tb_model
      - Scramble, march walks, fault evaluation with spare priority, analyzer cases, group flows of
-       DR-1 to DR-3, chain images and the bounds of the three mixes, all worked out by hand.
+       DR-1 to DR-3, chain images, the record order of a pass and the bounds of the three mixes,
+       all worked out by hand. In the order case the spares of two clusters interleave by field
+       offset, and the cluster breaks a tie.
+   * - tb_fuse, tb_fuse_ctrl
+     - tb_fuse checks the fuse model: pass format, walk, merge and record order. The expected order
+       is built by walking each cluster's data stream bit by bit and taking the enable bits at each
+       position in cluster order, on three clusters with mixed types and pads. tb_fuse_ctrl runs
+       tj_fuse against a chain and fuse array model and takes its expected records, also those
+       decoded from a misread chain, in the order of the fuse model. Its registers run checks the
+       refusal codes of PROGRAM in their order, an open APB or REGACC load among them, and that a
+       refused write opens no chain.
    * - tb_solver
      - About thirty hand-worked fail maps and a random cross-check against brute-force enumeration.
    * - tb_tap (eight runs)
@@ -216,10 +226,13 @@ real-power check at the collars runs in every test.
        nothing, the stray UP_DONE records ERR_LINK, and START is taken afterwards.
    * - meet_program_open, meet_regacc_chain
      - small_full
-     - PROGRAM written while an APB chain is open and RELEASE written during the pass. The pass
-       programs the model's records, the load is closed without touching a collar, and its
-       CHAIN_DATA write and UPDATE then behave as with no chain open. A chain opened over REGACC
-       refuses START from APB and from REGACC until it is closed.
+     - PROGRAM written after the first CHAIN_DATA word of an OPEN_ALL load, with new spares of a
+       run waiting to be programmed. The write must get PSLVERR and ERR_BUSY and leave FUSE_STATUS,
+       FUSE_ERR_ADDR and FUSE_ERR_COUNT as they were, with no fuse read or pulse in the next 2,000
+       cycles and the load still open. The rest of the load and its UPDATE must then pass, the
+       captured bits must equal the model's active state, and every repair port must show the
+       loaded spares in cluster 0 and the model's elsewhere. A chain opened over REGACC refuses
+       START from APB and from REGACC until it is closed.
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad
@@ -282,6 +295,12 @@ real-power check at the collars runs in every test.
      - The log against the injected fails in order, a fail on every cycle, exact overflow, an
        unrepairable memory's full log, the clear, and the newest entry read over APB while words
        are stored, with a clear in mid-run.
+
+       The specification gives no rate for reads of a filling log, so diag_live paces its own
+       stimulus. A stuck cell in every eighth row of one mux column is read six times in a row by
+       each of five elements, which gives 240 words per memory at about one word in 32 cycles. An
+       entry read takes about 90 cycles, so more than ten entries must be read before the clear,
+       which comes after 60 to 140 entries.
    * - abort_diag
      - small_full
      - ABORT while a failing read on every cycle keeps the cluster's diagnosis buffer full. The

@@ -1079,16 +1079,21 @@ module tb_fuse_ctrl;
     boot_busy = 1'b1;
     reg_write(A_CTRL, 32'h1, 1);
     boot_busy = 1'b0;
+    apb_chain_open = 1'b1;
+    reg_write(A_CTRL, 32'h1, 1);
     link_ready[1] = 1'b0;
+    reg_write(A_CTRL, 32'h1, 1);
+    apb_chain_open = 1'b0;
     reg_write(A_CTRL, 32'h1, 1);
     link_ready[1] = 1'b1;
     reg_write(A_PULSE, 32'd0);
     reg_write(A_CTRL, 32'h1, 1);
     repeat (4) @(negedge clk);
     check(
-        codes.size() == 4 && codes[0] == ERR_BUSY && codes[1] == ERR_BUSY && codes[2] == ERR_LINK &&
-          codes[3] == ERR_CONFIG,
+        codes.size() == 6 && codes[0] == ERR_BUSY && codes[1] == ERR_BUSY && codes[2] == ERR_BUSY &&
+          codes[3] == ERR_BUSY && codes[4] == ERR_LINK && codes[5] == ERR_CONFIG,
         $sformatf("refusal codes %p", codes));
+    foreach (open_count[c]) check(open_count[c] == 0, $sformatf("cluster %0d opened by a refused PROGRAM", c));
     check(!busy && pulse_addrs.size() == 0, "a refused PROGRAM started something");
     reg_read(A_STATUS, value);
     check(value == '0, $sformatf("FUSE_STATUS 0x%08h after refusals only", value));
