@@ -231,8 +231,9 @@ real-power check at the collars runs in every test.
        FUSE_ERR_ADDR and FUSE_ERR_COUNT as they were, with no fuse read or pulse in the next 2,000
        cycles and the load still open. The rest of the load and its UPDATE must then pass, the
        captured bits must equal the model's active state, and every repair port must show the
-       loaded spares in cluster 0 and the model's elsewhere. A chain opened over REGACC refuses
-       START from APB and from REGACC until it is closed.
+       loaded spares in cluster 0 and the model's elsewhere. A PROGRAM written after the UPDATE
+       must then program the model's records, with RELEASE written during the pass. A chain
+       opened over REGACC refuses START from APB and from REGACC until it is closed.
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad

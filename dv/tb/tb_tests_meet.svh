@@ -15,6 +15,7 @@ endfunction
 // PROGRAM WITH AN APB CHAIN OPEN
 // The PROGRAM write is refused with ERR_BUSY before any fuse read or pulse, and the open load
 // goes on as if nothing had happened: its remaining words and its UPDATE land in the collars.
+// A PROGRAM after the UPDATE is taken, and so is a RELEASE written during its pass.
 class test_meet_program_open extends tb_fuse_test;
   localparam int WATCH_CYCLES = 2000;  // far past the first walk read of a started pass
 
@@ -34,6 +35,7 @@ class test_meet_program_open extends tb_fuse_test;
     tj_fuse_record_t records[$];
     repair_state_t load[int];
     repair_state_t captured[int];
+    repair_state_t waiting[int];
 
     require_fuse(ok);
     if (!ok) return;
@@ -123,13 +125,41 @@ class test_meet_program_open extends tb_fuse_test;
       st.col_committed = st.col_en;
       env.active[num] = state_clean(env.entry_of(num), st);
     end
+    check_ports("after UPDATE of the load");
+
+    // PROGRAM with the chain closed, RELEASE during the pass
+    foreach (env.active[num]) waiting[num] = state_new_only(env.active[num]);
+    store.records_of(waiting, records);
+    fork
+      program_expecting_success(records, "PROGRAM after the load");
+      release_during_pass();
+    join
+    commit_all();
+    check_ports("after the pass");
+  endtask
+
+  function void check_ports(string when);
     for (int c = 0; c < N_CLUSTERS; c++)
       for (int m = 0; m < N_MEMS; m++) begin
         int num = tb_env::number(c, m);
         env.check(env.port_state(num) == tb_env::spares_only(env.active_of(num)),
-                  $sformatf("memory %s repair port%s, expected%s", tb_scoreboard::mem_name(num),
+                  $sformatf("%s: memory %s repair port%s, expected%s", when, tb_scoreboard::mem_name(num),
                             tb_env::state_text(env.port_state(num)), tb_env::state_text(env.active_of(num))));
       end
+  endfunction
+
+  task release_during_pass();
+    bit [31:0] word;
+    int polls = 0;
+    do begin
+      env.apb.read(REG_STATUS, word);
+      polls++;
+    end while (!word[STATUS_FUSE_BUSY] && polls < 200);
+    env.check(word[STATUS_FUSE_BUSY], "the pass never showed fuse busy");
+    env.apb.write(REG_CTRL, CTRL_RELEASE);
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_FUSE_BUSY] && word[STATUS_REPAIR_DONE],
+              $sformatf("STATUS 0x%08h after RELEASE, expected fuse busy and repair_done", word));
   endtask
 
   // The CHAIN_DATA write of bits k to k+31 and the out-stream bits it returns.
