@@ -24,7 +24,7 @@ module tj_boot
   typedef enum logic [2:0] {
     BT_LINK,     // waiting for every link and the chain lengths
     BT_CHECK,    // pass walk, chains opening
-    BT_STREAM,   // merge and shift
+    BT_STREAM,   // merge, lead and shift
     BT_UPDATE,
     BT_RELEASE,
     BT_DONE
@@ -44,8 +44,7 @@ module tj_boot
   logic [N_CLUSTERS-1:0] shift_data;
   logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len;
   logic [N_CLUSTERS-1:0] out_unused;  // the clusters check their own markers
-  logic [N_CLUSTERS-1:0] paced;  // opened with LCH_OPEN_PACED
-  link_chain_e command;
+  link_chain_e [N_CLUSTERS-1:0] command;
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_chain
     assign link_ready[c] = chain[c].ready;
@@ -54,8 +53,9 @@ module tj_boot
     assign cmd_refused[c] = chain[c].cmd_refused;
     assign cmd_marker_ok[c] = chain[c].cmd_marker_ok;
     assign chain[c].cmd_req = cmd_req[c];
-    assign chain[c].cmd = !cmd_req[c] ? LCH_OPEN_ALL : command == LCH_OPEN && paced[c] ? LCH_OPEN_PACED : command;
-    assign chain[c].cmd_length = cmd_req[c] && command == LCH_OPEN ? chain_len[c] : '0;
+    assign chain[c].cmd = !cmd_req[c] ? LCH_OPEN_ALL : command[c];
+    assign chain[c].cmd_length = cmd_req[c] && command[c] inside {LCH_OPEN, LCH_OPEN_PACED} ?
+        chain_len[c] : '0;
     assign chain[c].release_req = release_req[c];
     assign chain[c].shift = shift[c] && link_ready[c];
     assign chain[c].shift_data = shift_data[c];
@@ -92,109 +92,178 @@ module tj_boot
       .bad_pulse_o (bad_pulse)
   );
 
+  // CHAIN LAYOUT
+  logic layout_ready;
+  geometry_t [TYPES-1:0] geometry;
+  fuse_record_t decode_record;
+  logic decode_valid;
+  logic [OFFSET_W-1:0] decode_offset;
+  fuse_record_t store_head0;
+  fuse_record_t store_head1;
+  logic [OFFSET_W-1:0] store_offset;
+
+  tj_boot_layout #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .N_MEMS    (N_MEMS),
+      .TYPE_MAP  (TYPE_MAP)
+  ) u_layout (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .type_table_i  (type_table_i),
+      .ready_o       (layout_ready),
+      .chain_len_o   (chain_len),
+      .geometry_o    (geometry),
+      .head_i        (decode_record),
+      .head_valid_o  (decode_valid),
+      .head_offset_o (decode_offset),
+      .store_i       (store_head0),
+      .store_offset_o(store_offset)
+  );
+
   // RECORD STREAMS
   logic stream_start;
   logic stream_req;
   logic [FUSE_WORD_AW-1:0] stream_addr;
   logic stream_idle;
-  logic read_en;
-  logic rec_valid;
-  fuse_record_t rec;
-  logic [SLOT_W-1:0] rec_slot;
-  logic rec_done;
-  logic rec_take;
+  logic stream_done;
+  logic push;
+  fuse_record_t push_record;
+  logic push_ready;
+  logic order_late;
+  logic [CLUSTER_W-1:0] order_cluster;
+  logic [OFFSET_W-1:0] last_offset;
 
-  tj_boot_stream #(
-      .N_MEMS(N_MEMS)
-  ) u_stream (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start_i     (stream_start),
-      .pass_valid_i(pass_valid),
-      .pass_start_i(pass_start),
-      .pass_count_i(pass_count),
-      .read_en_i   (read_en && state_q == BT_STREAM),
-      .rd_req_o    (stream_req),
-      .rd_addr_o   (stream_addr),
-      .rd_busy_i   (fuse_rd.busy),
-      .rd_ack_i    (fuse_rd.ack),
-      .rd_data_i   (fuse_rd.data),
-      .rd_idle_o   (stream_idle),
-      .rec_valid_o (rec_valid),
-      .rec_o       (rec),
-      .rec_slot_o  (rec_slot),
-      .rec_done_o  (rec_done),
-      .rec_take_i  (rec_take)
+  tj_boot_stream u_stream (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_i        (stream_start),
+      .pass_valid_i   (pass_valid),
+      .pass_start_i   (pass_start),
+      .pass_count_i   (pass_count),
+      .read_en_i      (state_q == BT_STREAM),
+      .rd_req_o       (stream_req),
+      .rd_addr_o      (stream_addr),
+      .rd_busy_i      (fuse_rd.busy),
+      .rd_ack_i       (fuse_rd.ack),
+      .rd_data_i      (fuse_rd.data),
+      .rd_idle_o      (stream_idle),
+      .decode_o       (decode_record),
+      .decode_valid_i (decode_valid),
+      .decode_offset_i(decode_offset),
+      .push_o         (push),
+      .push_record_o  (push_record),
+      .push_ready_i   (push_ready),
+      .order_late_o   (order_late),
+      .order_cluster_o(order_cluster),
+      .last_offset_o  (last_offset),
+      .done_o         (stream_done)
   );
 
   assign fuse_rd.req  = check_req || stream_req;
   assign fuse_rd.addr = check_req ? check_addr : stream_req ? stream_addr : '0;
 
-  // SLOT BUFFERS AND SHIFT
-  logic len_ready;
-  logic steady;
-  logic restart;
-  logic go;
-  logic [N_CLUSTERS-1:0] open_q;
-  logic applied;
-  logic shifted;
+  // SHARED STORE
+  logic store_full;
+  logic store_empty;
+  logic [1:0] store_valid;
+  logic [1:0] store_pop;
 
-  tj_boot_slots #(
+  tj_boot_store u_store (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear_i      (stream_start),
+      .push_i       (push),
+      .push_record_i(push_record),
+      .push_ready_o (push_ready),
+      .full_o       (store_full),
+      .empty_o      (store_empty),
+      .head_valid_o (store_valid),
+      .head0_o      (store_head0),
+      .head1_o      (store_head1),
+      .pop_i        (store_pop)
+  );
+
+  // FIELD REGISTERS AND SHIFT
+  // Every record below the frontier has reached its cluster's field
+  // registers. Only the second load, opened with a length check, holds its
+  // data shifts at the frontier.
+  logic [N_CLUSTERS-1:0] open_q;
+  logic go;
+  logic started;
+  logic shifted;
+  logic fields_empty;
+  logic frontier_open;
+  logic [OFFSET_W-1:0] frontier;
+  logic [N_CLUSTERS-1:0] late;
+  logic [CLUSTER_W:0] applied;
+  logic retry_q;  // second load running
+
+  assign frontier_open = store_empty && stream_done;
+  assign frontier = !store_empty ? store_offset : last_offset;
+
+  tj_boot_chains #(
       .N_CLUSTERS(N_CLUSTERS),
       .N_MEMS    (N_MEMS),
       .TYPE_MAP  (TYPE_MAP)
-  ) u_slots (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .type_table_i(type_table_i),
-      .len_ready_o (len_ready),
-      .chain_len_o (chain_len),
-      .steady_o    (steady),
-      .restart_i   (restart),
-      .rec_valid_i (rec_valid),
-      .rec_i       (rec),
-      .rec_slot_i  (rec_slot),
-      .rec_done_i  (rec_done),
-      .rec_take_o  (rec_take),
-      .read_en_o   (read_en),
-      .applied_o   (applied),
-      .go_i        (go),
-      .open_i      (open_q & link_ready),
-      .shift_o     (shift),
-      .shift_data_o(shift_data),
-      .shifted_o   (shifted)
+  ) u_chains (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .restart_i      (stream_start),
+      .geometry_i     (geometry),
+      .start_i        (go),
+      .pause_ok_i     (retry_q),
+      .frontier_open_i(frontier_open),
+      .frontier_i     (frontier),
+      .head_valid_i   (store_valid),
+      .head0_i        (store_head0),
+      .head1_i        (store_head1),
+      .pop_o          (store_pop),
+      .order_late_i   (order_late),
+      .order_cluster_i(order_cluster),
+      .open_i         (open_q & link_ready),
+      .shift_o        (shift),
+      .shift_data_o   (shift_data),
+      .started_o      (started),
+      .shifted_o      (shifted),
+      .empty_o        (fields_empty),
+      .late_o         (late),
+      .applied_o      (applied)
   );
 
   // SEQUENCE
-  // Chains are opened with LCH_OPEN_PACED, which skips the length check,
-  // when their slots shift in lockstep without idling and none is too short
-  // to place the next slot's records in time, and with LCH_OPEN otherwise.
-  // A paced chain whose update fails is loaded a second time after LCH_OPEN
-  // and its length check, so a load that had to wait for records costs time
-  // and never a chain error. A real fault fails both loads.
+  // Every chain is opened with LCH_OPEN_PACED, and all start together once
+  // every record is merged or the store is full. A chain whose record came
+  // too late is closed without update and loaded again after LCH_OPEN and
+  // its length check. A chain that kept its pace and fails its update is
+  // faulty and is not loaded again.
   logic [N_CLUSTERS-1:0] sent_q;  // command of this phase issued
   logic [N_CLUSTERS-1:0] answered_q;
   logic [N_CLUSTERS-1:0] chain_err_q;
-  logic [N_CLUSTERS-1:0] reload_q;  // paced update failed
-  logic retry_q;  // second load running
+  logic [N_CLUSTERS-1:0] reload_q;  // closed after a late record
+  logic [N_CLUSTERS-1:0] closing_q;
   logic [APPLIED_W-1:0] applied_q;
   logic err_valid_q;
   error_e err_code_q;
   logic commanding;
   logic all_answered;
   logic finishing;
+  logic drained;
 
   assign commanding = state_q inside {BT_CHECK, BT_STREAM, BT_UPDATE};
-  assign command = state_q == BT_UPDATE ? LCH_UPDATE : LCH_OPEN;
-  assign paced = steady && !retry_q ? '1 : '0;
   assign cmd_req = commanding ? ~sent_q & ~cmd_busy : '0;
   assign all_answered = &(answered_q | (cmd_ack & sent_q));
-  assign go = state_q == BT_STREAM && &answered_q;
-  assign check_start = state_q == BT_LINK && &link_ready && len_ready;
+  assign go = state_q == BT_STREAM && &answered_q && !started
+      && (retry_q || store_full || stream_done);
+  assign drained = shifted && stream_done && store_empty && fields_empty;
+  assign check_start = state_q == BT_LINK && &link_ready && layout_ready;
   assign stream_start = state_q == BT_CHECK && check_done;
   assign finishing = state_q == BT_RELEASE && (retry_q || reload_q == '0);
-  assign restart = state_q == BT_RELEASE && !finishing;
   assign release_req = finishing ? ~chain_err_q : '0;
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_command
+    assign command[c] = state_q == BT_UPDATE ? (closing_q[c] ? LCH_CLOSE : LCH_UPDATE)
+        : retry_q ? LCH_OPEN : LCH_OPEN_PACED;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,6 +273,7 @@ module tj_boot
       open_q <= '0;
       chain_err_q <= '0;
       reload_q <= '0;
+      closing_q <= '0;
       retry_q <= 1'b0;
       applied_q <= '0;
       err_valid_q <= 1'b0;
@@ -214,9 +284,9 @@ module tj_boot
       for (int c = 0; c < N_CLUSTERS; c++) begin
         if (sent_q[c] && cmd_ack[c]) begin
           answered_q[c] <= 1'b1;
-          if (state_q == BT_UPDATE && paced[c] && !cmd_refused[c] && !cmd_marker_ok[c]) begin
+          if (state_q == BT_UPDATE && closing_q[c] && !retry_q && !cmd_refused[c]) begin
             reload_q[c] <= 1'b1;
-          end else if (cmd_refused[c] || (state_q == BT_UPDATE && !cmd_marker_ok[c])) begin
+          end else if (cmd_refused[c] || (state_q == BT_UPDATE && (closing_q[c] || !cmd_marker_ok[c]))) begin
             chain_err_q[c] <= 1'b1;
           end
           if (state_q != BT_UPDATE && !cmd_refused[c]) begin
@@ -229,8 +299,8 @@ module tj_boot
           open_q[c] <= 1'b0;
         end
       end
-      if (applied && !retry_q) begin
-        applied_q <= applied_q + 1'b1;
+      if (!retry_q) begin
+        applied_q <= applied_q + APPLIED_W'(applied);
       end
       if (bad_pulse) begin
         err_valid_q <= 1'b1;
@@ -250,10 +320,12 @@ module tj_boot
           end
         end
 
+        // Clusters outside this load and failed clusters get no command.
         BT_STREAM: begin
-          if (shifted) begin
-            sent_q <= retry_q ? ~reload_q : '0;
-            answered_q <= retry_q ? ~reload_q : '0;
+          if (drained) begin
+            closing_q <= late;
+            sent_q <= retry_q ? ~reload_q : chain_err_q;
+            answered_q <= retry_q ? ~reload_q : chain_err_q;
             open_q <= '0;
             state_q <= BT_UPDATE;
           end
@@ -265,9 +337,9 @@ module tj_boot
           end
         end
 
-        // Only the paced chains that failed take part in the second load.
+        // Only the chains closed after a late record take part in the second load.
         BT_RELEASE: begin
-          if (restart) begin
+          if (!finishing) begin
             retry_q <= 1'b1;
             sent_q <= ~reload_q;
             answered_q <= ~reload_q;

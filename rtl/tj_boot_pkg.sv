@@ -33,11 +33,42 @@ package tj_boot_pkg;
     logic [MEM_IDX_W-1:0] mem;
   } fuse_record_t;
 
-  // STAGING
-  localparam int WINDOW_BYTES = 16;  // per stream, room to read ahead while records wait
-  localparam int WINDOW_CNT_W = 5;
-  localparam int SLOT_W = 6;  // slot index, MAX_MEMS included
   localparam int SEG_POS_W = SEG_LEN_W;
+
+  // STAGING
+  localparam int WINDOW_BYTES = 8;  // per stream, a partial record and one word
+  localparam int WINDOW_CNT_W = 4;
+  localparam int STORE_DEPTH = 80;  // merged records waiting for their cluster
+  localparam int STORE_AW = 7;
+  localparam int STORE_CNT_W = 7;
+  localparam int ARMED = 2;  // records waiting in each cluster
+  localparam int SLOT_W = 6;  // slot index, MAX_MEMS included
+  localparam int OFFSET_W = CHAIN_LEN_W;  // bit offset in a cluster's data stream
+  localparam int KEY_W = OFFSET_W + CLUSTER_W;
+
+  // FIELDS
+  // Rows 0 to 3 and columns 4 and 5, so the number follows the chain order.
+  localparam int FIELD_W = 3;
+  localparam logic [FIELD_W-1:0] FIELD_COL = 3'd4;
+  localparam logic [FIELD_W-1:0] FIELD_PAD = 3'd7;
+  localparam int FIELD_BIT_W = 4;
+
+  typedef struct packed {
+    logic [MEM_IDX_W-1:0] mem;
+    logic [FIELD_W-1:0]   field;
+    logic [ROW_W-1:0]     value;  // row address, or bit index in [7:0]
+  } armed_t;
+
+  typedef struct packed {
+    logic [SEG_POS_W-1:0] col_base;   // position of column field 0
+    logic [4:0]           row_entry;  // enable and row bits
+    logic [2:0]           rows;
+    logic [1:0]           cols;
+  } geometry_t;
+
+  function automatic logic [FIELD_W-1:0] field_of(fuse_record_t record);
+    return record.col ? FIELD_COL | FIELD_W'(record.spare[0]) : FIELD_W'(record.spare);
+  endfunction
 
   // CRC-16/CCITT over one byte, bit 0 first
   function automatic logic [15:0] crc_byte(logic [15:0] crc, logic [7:0] data);

@@ -1,10 +1,8 @@
-// Record streams of the valid passes, merged in chain order.
+// Record streams of the valid passes, merged in the order of need.
 module tj_boot_stream
   import tj_pkg::*;
   import tj_boot_pkg::*;
-#(
-    parameter int N_MEMS = 4
-) (
+(
     input  logic                                         clk,
     input  logic                                         rst_n,
     input  logic                                         start_i,
@@ -19,23 +17,22 @@ module tj_boot_stream
     input  logic                                         rd_ack_i,
     input  logic         [ FUSE_WORD_W-1:0]              rd_data_i,
     output logic                                         rd_idle_o,
+    // head positions from the layout
+    output fuse_record_t                                 decode_o,
+    input  logic                                         decode_valid_i,
+    input  logic         [    OFFSET_W-1:0]              decode_offset_i,
     // merged records
-    output logic                                         rec_valid_o,
-    output fuse_record_t                                 rec_o,
-    output logic         [      SLOT_W-1:0]              rec_slot_o,
-    output logic                                         rec_done_o,    // no record now or later
-    input  logic                                         rec_take_i
+    output logic                                         push_o,
+    output fuse_record_t                                 push_record_o,
+    input  logic                                         push_ready_i,
+    output logic                                         order_late_o,  // a record behind the last one pushed
+    output logic         [   CLUSTER_W-1:0]              order_cluster_o,
+    output logic         [    OFFSET_W-1:0]              last_offset_o,
+    output logic                                         done_o         // no record now or later
 );
 
-  localparam int KEY_W = SLOT_W + CLUSTER_W;
   localparam int WINDOW_W = 8 * WINDOW_BYTES;
   localparam int WORD_CNT_W = 3;
-
-  // A record naming a memory past N_MEMS sorts as slot 0, so it is taken at
-  // once and dropped by the slot buffers.
-  function automatic logic [SLOT_W-1:0] slot_of(logic [MEM_IDX_W-1:0] mem);
-    return int'(mem) < N_MEMS ? SLOT_W'(N_MEMS - 1 - int'(mem)) : '0;
-  endfunction
 
   // STREAM WINDOWS
   logic [PASSES-1:0][BYTE_AW-1:0] addr_q;  // next byte to read
@@ -51,12 +48,10 @@ module tj_boot_stream
   logic [PASSES-1:0] live;  // records still to come
   logic [PASSES-1:0] head;  // a whole record at the window head
   logic [PASSES-1:0] want;
-  logic [PASSES-1:0][KEY_W-1:0] key;
   fuse_record_t [PASSES-1:0] head_record;
 
   for (genvar k = 0; k < PASSES; k++) begin : g_head
     assign head_record[k] = window_q[k][RECORD_W-1:0];
-    assign key[k] = {slot_of(head_record[k].mem), head_record[k].cluster};
     assign head[k] = count_q[k] >= WINDOW_CNT_W'(RECORD_BYTES);
     assign live[k] = head[k] || left_q[k] != '0 || (pending_q && pend_stream_q == 2'(k));
     assign want[k] = left_q[k] != '0 && count_q[k] <= WINDOW_CNT_W'(WINDOW_BYTES - WORD_BYTES);
@@ -89,26 +84,77 @@ module tj_boot_stream
   assign rd_req_o = read_en_i && read_any && !pending_q && !rd_busy_i;
   assign rd_addr_o = addr_q[read_stream][BYTE_AW-2:2];
 
+  // HEAD KEYS
+  // One head a cycle gets its position from the layout. A record naming no
+  // spare of the layout is marked for dropping.
+  logic [PASSES-1:0] keyed_q;
+  logic [PASSES-1:0] usable_q;
+  logic [PASSES-1:0][KEY_W-1:0] key_q;
+  logic [1:0] decode_stream;
+  logic decode_any;
+  logic [PASSES-1:0] popped;
+
+  always_comb begin
+    decode_stream = '0;
+    decode_any = 1'b0;
+    for (int k = PASSES - 1; k >= 0; k--) begin
+      if (head[k] && !keyed_q[k]) begin
+        decode_stream = 2'(k);
+        decode_any = 1'b1;
+      end
+    end
+  end
+
+  assign decode_o = head_record[decode_stream];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_i) begin
+      keyed_q  <= '0;
+      usable_q <= '0;
+      key_q    <= '0;
+    end else begin
+      for (int k = 0; k < PASSES; k++) begin
+        if (popped[k]) begin
+          keyed_q[k] <= 1'b0;
+        end else if (decode_any && decode_stream == 2'(k)) begin
+          keyed_q[k]  <= 1'b1;
+          usable_q[k] <= decode_valid_i;
+          key_q[k]    <= {decode_offset_i, head_record[k].cluster};
+        end
+      end
+    end
+  end
+
   // MERGE
-  // Lowest (slot, cluster) first, and the earlier pass first among equal keys,
-  // so a later pass is applied later and wins.
+  // Lowest (offset, cluster) first. Where two heads have the same key, the
+  // earlier pass is dropped and the later one stays, so the later pass wins.
   logic merge_ready;
   logic [PASSES-1:0] wins;
   logic [1:0] pick;
+  logic unusable;
+  logic [1:0] unusable_stream;
+  logic shadowed;
   logic pop;
+  logic emit;
 
   always_comb begin
     merge_ready = live != '0;
-    for (int k = 0; k < PASSES; k++) begin
-      if (live[k] && !head[k]) begin
+    unusable = 1'b0;
+    unusable_stream = '0;
+    for (int k = PASSES - 1; k >= 0; k--) begin
+      if (live[k] && !keyed_q[k]) begin
         merge_ready = 1'b0;
+      end
+      if (keyed_q[k] && !usable_q[k]) begin
+        unusable = 1'b1;
+        unusable_stream = 2'(k);
       end
     end
     for (int k = 0; k < PASSES; k++) begin
-      wins[k] = head[k];
+      wins[k] = keyed_q[k] && usable_q[k];
       for (int j = 0; j < PASSES; j++) begin
-        if (j != k && head[j]) begin
-          if (j < k ? key[j] <= key[k] : key[j] < key[k]) begin
+        if (j != k && keyed_q[j] && usable_q[j]) begin
+          if (j < k ? key_q[j] <= key_q[k] : key_q[j] < key_q[k]) begin
             wins[k] = 1'b0;
           end
         end
@@ -120,13 +166,46 @@ module tj_boot_stream
         pick = 2'(k);
       end
     end
+    shadowed = 1'b0;
+    for (int k = 0; k < PASSES; k++) begin
+      if (2'(k) > pick && keyed_q[k] && usable_q[k] && key_q[k] == key_q[pick]) begin
+        shadowed = 1'b1;
+      end
+    end
   end
 
-  logic rec_valid_q;
-  fuse_record_t rec_q;
-  logic [SLOT_W-1:0] rec_slot_q;
+  // Merged keys must rise. A record at or behind the last key pushed comes
+  // from a pass out of order and is dropped, and its cluster is marked late.
+  logic [KEY_W-1:0] last_key_q;
+  logic pushed_any_q;
+  logic behind;
 
-  assign pop = merge_ready && (!rec_valid_q || rec_take_i);
+  assign behind = pushed_any_q && key_q[pick] <= last_key_q;
+  assign pop = unusable || (merge_ready && (shadowed || behind || push_ready_i));
+  assign emit = !unusable && merge_ready && !shadowed && !behind && push_ready_i;
+
+  always_comb begin
+    popped = '0;
+    if (pop) begin
+      popped[unusable ? unusable_stream : pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_i) begin
+      last_key_q   <= '0;
+      pushed_any_q <= 1'b0;
+    end else if (emit) begin
+      last_key_q   <= key_q[pick];
+      pushed_any_q <= 1'b1;
+    end
+  end
+
+  assign push_o = emit;
+  assign push_record_o = head_record[pick];
+  assign order_late_o = !unusable && merge_ready && !shadowed && behind;
+  assign order_cluster_o = head_record[pick].cluster;
+  assign last_offset_o = last_key_q[KEY_W-1:CLUSTER_W];
 
   // WINDOW UPDATE
   logic [FUSE_WORD_W-1:0] arrived;
@@ -174,32 +253,14 @@ module tj_boot_stream
         if (arrives) begin
           merged = merged | (WINDOW_W'(arrived & arrived_mask) << (8 * count_q[k]));
         end
-        window_q[k] <= pop && pick == 2'(k) ? merged >> RECORD_W : merged;
+        window_q[k] <= popped[k] ? merged >> RECORD_W : merged;
         count_q[k] <= count_q[k] + (arrives ? WINDOW_CNT_W'(pend_bytes_q) : '0)
-            - (pop && pick == 2'(k) ? WINDOW_CNT_W'(RECORD_BYTES) : '0);
+            - (popped[k] ? WINDOW_CNT_W'(RECORD_BYTES) : '0);
       end
     end
   end
 
-  // MERGED RECORD
-  always_ff @(posedge clk) begin
-    if (!rst_n || start_i) begin
-      rec_valid_q <= 1'b0;
-      rec_q <= '0;
-      rec_slot_q <= '0;
-    end else if (pop) begin
-      rec_valid_q <= 1'b1;
-      rec_q <= head_record[pick];
-      rec_slot_q <= slot_of(head_record[pick].mem);
-    end else if (rec_take_i) begin
-      rec_valid_q <= 1'b0;
-    end
-  end
-
-  assign rec_valid_o = rec_valid_q;
-  assign rec_o = rec_q;
-  assign rec_slot_o = rec_slot_q;
-  assign rec_done_o = !rec_valid_q && live == '0;
+  assign done_o = live == '0;
   assign rd_idle_o = !pending_q;
 
 endmodule

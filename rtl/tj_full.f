@@ -10,7 +10,9 @@ rtl/tj_diag.sv
 rtl/tj_boot_pkg.sv
 rtl/tj_boot_check.sv
 rtl/tj_boot_stream.sv
-rtl/tj_boot_slots.sv
+rtl/tj_boot_layout.sv
+rtl/tj_boot_store.sv
+rtl/tj_boot_chains.sv
 rtl/tj_boot.sv
 rtl/tj_fuse_pkg.sv
 rtl/tj_fuse_port.sv

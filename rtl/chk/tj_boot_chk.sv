@@ -11,8 +11,9 @@ module tj_boot_chk
     input logic                         fuse_ack,
     input logic                         busy_o,
     input logic                         done_o,
-    input link_chain_e                  command,
-    input logic        [N_CLUSTERS-1:0] paced,
+    input link_chain_e [N_CLUSTERS-1:0] command,
+    input logic                         retry_q,
+    input logic                         started,
     input logic        [N_CLUSTERS-1:0] link_ready,
     input logic        [N_CLUSTERS-1:0] cmd_req,
     input logic        [N_CLUSTERS-1:0] cmd_busy,
@@ -32,7 +33,8 @@ module tj_boot_chk
   logic [N_CLUSTERS-1:0] open_q;
   logic [N_CLUSTERS-1:0] found_q;
   logic [N_CLUSTERS-1:0] failed_q;  // an update answered without the marker
-  link_chain_e asked_cmd_q;
+  logic [N_CLUSTERS-1:0] paced_q;  // opened with LCH_OPEN_PACED
+  link_chain_e [N_CLUSTERS-1:0] asked_cmd_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -41,7 +43,8 @@ module tj_boot_chk
       open_q <= '0;
       found_q <= '0;
       failed_q <= '0;
-      asked_cmd_q <= LCH_OPEN_ALL;
+      paced_q <= '0;
+      asked_cmd_q <= '{default: LCH_OPEN_ALL};
     end else begin
       if (fuse_req) begin
         read_out_q <= 1'b1;
@@ -50,23 +53,26 @@ module tj_boot_chk
       end
       for (int c = 0; c < N_CLUSTERS; c++) begin
         if (cmd_req[c]) begin
-          asked_q[c]  <= 1'b1;
-          asked_cmd_q <= command;
-          if (command == LCH_UPDATE) begin
+          asked_q[c] <= 1'b1;
+          asked_cmd_q[c] <= command[c];
+          if (command[c] inside {LCH_UPDATE, LCH_CLOSE}) begin
             open_q[c] <= 1'b0;
+          end
+          if (command[c] inside {LCH_OPEN, LCH_OPEN_PACED}) begin
+            paced_q[c] <= command[c] == LCH_OPEN_PACED;
           end
         end else if (!link_ready[c]) begin
           asked_q[c] <= 1'b0;
           open_q[c]  <= 1'b0;
         end else if (cmd_ack[c] && asked_q[c]) begin
           asked_q[c] <= 1'b0;
-          if (asked_cmd_q == LCH_OPEN && !cmd_refused[c]) begin
+          if (asked_cmd_q[c] inside {LCH_OPEN, LCH_OPEN_PACED} && !cmd_refused[c]) begin
             open_q[c] <= 1'b1;
           end
-          if (asked_cmd_q == LCH_UPDATE && cmd_marker_ok[c] && !cmd_refused[c]) begin
+          if (asked_cmd_q[c] == LCH_UPDATE && cmd_marker_ok[c] && !cmd_refused[c]) begin
             found_q[c] <= 1'b1;
           end
-          if (asked_cmd_q == LCH_UPDATE && !cmd_marker_ok[c] && !cmd_refused[c]) begin
+          if (asked_cmd_q[c] == LCH_UPDATE && !cmd_marker_ok[c] && !cmd_refused[c]) begin
             failed_q[c] <= 1'b1;
           end
         end
@@ -110,14 +116,42 @@ module tj_boot_chk
   a_request_free :
   assert property (@(posedge clk) disable iff (!rst_n) (cmd_req & (cmd_busy | asked_q)) == '0);
 
-  a_command_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_req != '0 |-> command inside {LCH_OPEN, LCH_UPDATE});
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_command
+    a_command_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_req[c] |-> command[c] inside {LCH_OPEN_PACED, LCH_OPEN, LCH_UPDATE, LCH_CLOSE});
 
-  // A chain that failed a paced load is loaded again only after a length
-  // check, because a pause of the paced load may have hidden a stuck enable.
-  a_reload_checked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      command == LCH_OPEN |-> (cmd_req & paced & failed_q) == '0);
+    // The first load is paced, and a second load runs a length check,
+    // because its shifts may pause.
+    a_first_paced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_req[c] && command[c] inside {LCH_OPEN, LCH_OPEN_PACED}
+        |-> (command[c] == LCH_OPEN) == retry_q);
+
+    // A chain that kept its pace and failed its update is faulty and is
+    // never loaded again.
+    a_no_reload_faulty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_req[c] && command[c] == LCH_OPEN |-> !failed_q[c]);
+  end
+
+  // PACE
+  // Once a paced load starts, each open paced chain shifts exactly every
+  // other cycle until its marker and data are in.
+  logic [N_CLUSTERS-1:0] gap_q;  // the last cycle had a shift
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else begin
+      gap_q <= shift;
+    end
+  end
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_pace
+    a_never_back_to_back :
+    assert property (@(posedge clk) disable iff (!rst_n) !(shift[c] && gap_q[c]));
+  end
 
   a_release_found :
   assert property (@(posedge clk) disable iff (!rst_n) (release_req & ~found_q) == '0);
@@ -141,7 +175,8 @@ bind tj_boot tj_boot_chk #(
     .busy_o       (busy_o),
     .done_o       (done_o),
     .command      (command),
-    .paced        (paced),
+    .retry_q      (retry_q),
+    .started      (started),
     .link_ready   (link_ready),
     .cmd_req      (cmd_req),
     .cmd_busy     (cmd_busy),

@@ -8,10 +8,13 @@ module tj_boot_stream_chk
     input logic [PASSES-1:0][WINDOW_CNT_W-1:0] count_q,
     input logic [PASSES-1:0]                   head,
     input logic [PASSES-1:0]                   live,
-    input logic                                pop,
-    input logic [       1:0]                   pick,
-    input logic                                rec_valid_o,
-    input logic                                rec_take_i,
+    input logic [PASSES-1:0]                   keyed_q,
+    input logic [PASSES-1:0]                   popped,
+    input logic                                emit,
+    input logic                                push_ready_i,
+    input logic [ KEY_W-1:0]                   last_key_q,
+    input logic                                pushed_any_q,
+    input logic [ KEY_W-1:0]                   emit_key,
     input logic                                pending_q,
     input logic                                rd_req_o
 );
@@ -23,14 +26,21 @@ module tj_boot_stream_chk
   end
 
   // MERGE
-  a_pop_head :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head[pick]);
+  a_pop_keyed :
+  assert property (@(posedge clk) disable iff (!rst_n) (popped & ~keyed_q) == '0);
 
-  a_pop_all_heads :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> (live & ~head) == '0);
+  a_pop_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(popped));
 
-  a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_take_i |-> rec_valid_o);
+  a_keyed_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (keyed_q & ~head) == '0);
+
+  a_emit_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> push_ready_i);
+
+  // Keys leave the merge strictly rising, so each spare is pushed once.
+  a_emit_rising :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && pushed_any_q |-> emit_key > last_key_q);
 
   // READS
   a_read_single :
@@ -39,15 +49,18 @@ module tj_boot_stream_chk
 endmodule
 
 bind tj_boot_stream tj_boot_stream_chk u_boot_stream_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .count_q    (count_q),
-    .head       (head),
-    .live       (live),
-    .pop        (pop),
-    .pick       (pick),
-    .rec_valid_o(rec_valid_o),
-    .rec_take_i (rec_take_i),
-    .pending_q  (pending_q),
-    .rd_req_o   (rd_req_o)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .count_q     (count_q),
+    .head        (head),
+    .live        (live),
+    .keyed_q     (keyed_q),
+    .popped      (popped),
+    .emit        (emit),
+    .push_ready_i(push_ready_i),
+    .last_key_q  (last_key_q),
+    .pushed_any_q(pushed_any_q),
+    .emit_key    (key_q[pick]),
+    .pending_q   (pending_q),
+    .rd_req_o    (rd_req_o)
 );

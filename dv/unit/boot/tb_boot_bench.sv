@@ -160,6 +160,7 @@ module tb_boot_bench
   bit check_ok[N_CLUSTERS];  // length check of LCH_OPEN, or none
   int last_shift_at[N_CLUSTERS];
   int opens[N_CLUSTERS];
+  int closes[N_CLUSTERS];
   int now;
   int releases[N_CLUSTERS];
   int expected_len[N_CLUSTERS];
@@ -196,19 +197,6 @@ module tb_boot_bench
         chain_open[c] = 1'b0;
       end
     end else begin
-      // Lockstep: every cluster that shifts in a cycle is in the same slot.
-      lockstep_slot = -2;
-      for (int c = 0; c < clusters; c++) begin
-        if (shift[c] && link_ready[c] && chain_open[c] && !lost[c]) begin
-          int slot = slot_at(c, shifts[c]);
-          if (lockstep_slot == -2) lockstep_slot = slot;
-          else if (slot != lockstep_slot)
-            fail($sformatf(
-                 "cluster %0d shifts slot %0d while another shifts slot %0d", c, slot, lockstep_slot
-                 ));
-        end
-      end
-
       for (int c = 0; c < clusters; c++) begin
         bit losing;
         losing = !lost[c] && lose_at[c] >= 0 && shifts[c] == lose_at[c] && chain_open[c];
@@ -255,7 +243,7 @@ module tb_boot_bench
           if (cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED} && int'(cmd_length[c]) != expected_len[c])
             fail($sformatf(
                  "cluster %0d: OPEN length %0d, expected %0d", c, cmd_length[c], expected_len[c]));
-          if (!(cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED, LCH_UPDATE}))
+          if (!(cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED, LCH_UPDATE, LCH_CLOSE}))
             fail($sformatf("cluster %0d: command %0d", c, cmd[c]));
           cmd_q[c] <= cmd[c];
           if (cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED}) begin
@@ -282,6 +270,9 @@ module tb_boot_bench
             cmd_marker_ok[c] <= check_ok[c];
           end else if (!chain_open[c]) begin
             cmd_refused[c] <= 1'b1;
+          end else if (cmd_q[c] == LCH_CLOSE) begin
+            chain_open[c] = 1'b0;
+            closes[c]++;
           end else begin
             chain_open[c] = 1'b0;
             if (shifts[c] == open_len[c] + MARKER_W && last_out[c] == CHAIN_MARKER && check_ok[c] &&
@@ -418,9 +409,15 @@ module tb_boot_bench
       taken[name] = 1'b1;
       plan.records.push_back(r);
     end
-    sort_records(plan.records, N_MEMS);
+    layout.sort_records(plan.records);
     if (bad) plan.flip = $urandom_range(0, fuse_image::pass_bits(plan.records.size()) - 1);
     plans.push_back(plan);
+  endfunction
+
+  bit named[string];
+
+  function automatic string spare_name(boot_record_t r);
+    return $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
   endfunction
 
   function automatic void build_expectation();
@@ -439,6 +436,7 @@ module tb_boot_bench
         expect_state[c][m].col_bit[j] = 0;
       end
     end
+    named.delete();
     foreach (plans[p]) begin
       image.add_pass(plans[p].records, plans[p].flip);
       expect_found++;
@@ -450,7 +448,8 @@ module tb_boot_bench
         boot_record_t r = plans[p].records[k];
         records_total++;
         if (!layout.loadable(r)) continue;
-        expect_applied++;
+        if (!named.exists(spare_name(r))) expect_applied++;
+        named[spare_name(r)] = 1'b1;
         if (r.col) begin
           expect_state[r.cluster][r.mem].col_en[r.spare]  = 1'b1;
           expect_state[r.cluster][r.mem].col_bit[r.spare] = r.addr & 8'hFF;
@@ -482,6 +481,7 @@ module tb_boot_bench
       lost[c] = 1'b0;
       releases[c] = 0;
       opens[c] = 0;
+      closes[c] = 0;
       cluster_reset(c);
     end
     crc_errors   = 0;
@@ -673,7 +673,7 @@ module tb_boot_bench
           plan.records.push_back('{cluster: c, mem: m, col: 1, spare: j,
                                  addr: $urandom_range(0, 143)});
         end
-        sort_records(plan.records, N_MEMS);
+        layout.sort_records(plan.records);
         while (fuse_image::pass_bits(
             plan.records.size()
         ) > FUSE_BITS / 2)
@@ -760,7 +760,7 @@ module tb_boot_bench
         taken[name] = 1'b1;
         plan.records.push_back(r);
       end
-      sort_records(plan.records, N_MEMS);
+      layout.sort_records(plan.records);
       plans.push_back(plan);
     end
   endfunction

@@ -141,6 +141,35 @@ package tb_boot_pkg;
       segment_bits(cluster, mems - 1 - slot, states[cluster][mems-1-slot], bits);
     endfunction
 
+    // Stream position of the spare's enable bit in its cluster's chain data.
+    function int field_offset(boot_record_t r);
+      int offset = 0;
+      for (int slot = 0; slot < mems - 1 - r.mem; slot++) offset += seg_len(r.cluster, mems - 1 - slot);
+      if (r.col) return offset + spare_rows(r.cluster, r.mem) * (1 + row_bits(r.cluster, r.mem)) + r.spare * 9;
+      return offset + r.spare * (1 + row_bits(r.cluster, r.mem));
+    endfunction
+
+    // Order of need: field offset, then cluster. Records naming no spare of
+    // the chip may go anywhere, and the loader drops them.
+    function longint need_key(boot_record_t r);
+      if (!present(r)) return 0;
+      return (longint'(field_offset(r)) << 16) | longint'(r.cluster);
+    endfunction
+
+    // Insertion by key, stable among equal keys.
+    function void sort_records(ref boot_record_t records[$]);
+      boot_record_t sorted[$];
+      longint keys[$];
+      foreach (records[k]) begin
+        longint key = need_key(records[k]);
+        int at = sorted.size();
+        while (at > 0 && keys[at-1] > key) at--;
+        sorted.insert(at, records[k]);
+        keys.insert(at, key);
+      end
+      records = sorted;
+    endfunction
+
     function bit present(boot_record_t r);
       return r.cluster < clusters && r.mem < mems;
     endfunction
@@ -154,16 +183,6 @@ package tb_boot_pkg;
       );
     endfunction
   endclass
-
-  // CHAIN ORDER
-  // slot (memory from the far end), cluster, rows before columns, spare index
-  function automatic longint order_key(boot_record_t r, int mems);
-    return (longint'(mems - 1 - r.mem) << 24) | (longint'(r.cluster) << 16) | (longint'(r.col) << 8) | longint'(r.spare);
-  endfunction
-
-  function automatic void sort_records(ref boot_record_t records[$], input int mems);
-    records.sort() with (order_key(item, mems));
-  endfunction
 
   // FUSE IMAGE
   class fuse_image;
