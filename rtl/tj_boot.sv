@@ -98,8 +98,7 @@ module tj_boot
   fuse_record_t decode_record;
   logic decode_valid;
   logic [OFFSET_W-1:0] decode_offset;
-  fuse_record_t store_head0;
-  fuse_record_t store_head1;
+  fuse_record_t [DISPATCH-1:0] store_head;
   logic [OFFSET_W-1:0] store_offset;
 
   tj_boot_layout #(
@@ -116,7 +115,7 @@ module tj_boot
       .head_i        (decode_record),
       .head_valid_o  (decode_valid),
       .head_offset_o (decode_offset),
-      .store_i       (store_head0),
+      .store_i       (store_head[0]),
       .store_offset_o(store_offset)
   );
 
@@ -165,8 +164,8 @@ module tj_boot
   // SHARED STORE
   logic store_full;
   logic store_empty;
-  logic [1:0] store_valid;
-  logic [1:0] store_pop;
+  logic [DISPATCH-1:0] store_valid;
+  logic [DISPATCH_W-1:0] store_pop;
 
   tj_boot_store u_store (
       .clk          (clk),
@@ -178,8 +177,7 @@ module tj_boot
       .full_o       (store_full),
       .empty_o      (store_empty),
       .head_valid_o (store_valid),
-      .head0_o      (store_head0),
-      .head1_o      (store_head1),
+      .head_o       (store_head),
       .pop_i        (store_pop)
   );
 
@@ -195,7 +193,6 @@ module tj_boot
   logic frontier_open;
   logic [OFFSET_W-1:0] frontier;
   logic [N_CLUSTERS-1:0] late;
-  logic [CLUSTER_W:0] applied;
   logic retry_q;  // second load running
 
   assign frontier_open = store_empty && stream_done;
@@ -215,8 +212,7 @@ module tj_boot
       .frontier_open_i(frontier_open),
       .frontier_i     (frontier),
       .head_valid_i   (store_valid),
-      .head0_i        (store_head0),
-      .head1_i        (store_head1),
+      .head_i         (store_head),
       .pop_o          (store_pop),
       .order_late_i   (order_late),
       .order_cluster_i(order_cluster),
@@ -226,8 +222,7 @@ module tj_boot
       .started_o      (started),
       .shifted_o      (shifted),
       .empty_o        (fields_empty),
-      .late_o         (late),
-      .applied_o      (applied)
+      .late_o         (late)
   );
 
   // SEQUENCE
@@ -299,8 +294,8 @@ module tj_boot
           open_q[c] <= 1'b0;
         end
       end
-      if (!retry_q) begin
-        applied_q <= applied_q + APPLIED_W'(applied);
+      if (push && !retry_q) begin
+        applied_q <= applied_q + 1'b1;
       end
       if (bad_pulse) begin
         err_valid_q <= 1'b1;

@@ -17,10 +17,9 @@ module tj_boot_chains
     input logic frontier_open_i,  // every record is in a cluster
     input logic [OFFSET_W-1:0] frontier_i,  // lowest offset not yet in a cluster
     // store heads
-    input logic [1:0] head_valid_i,
-    input fuse_record_t head0_i,
-    input fuse_record_t head1_i,
-    output logic [1:0] pop_o,
+    input logic [DISPATCH-1:0] head_valid_i,
+    input fuse_record_t [DISPATCH-1:0] head_i,
+    output logic [DISPATCH_W-1:0] pop_o,
     // records out of order in the merge
     input logic order_late_i,
     input logic [CLUSTER_W-1:0] order_cluster_i,
@@ -31,8 +30,7 @@ module tj_boot_chains
     output logic started_o,
     output logic shifted_o,
     output logic empty_o,
-    output logic [N_CLUSTERS-1:0] late_o,
-    output logic [CLUSTER_W:0] applied_o
+    output logic [N_CLUSTERS-1:0] late_o
 );
 
   localparam int MARK_CNT_W = $clog2(MARKER_W + 1);
@@ -124,19 +122,31 @@ module tj_boot_chains
   end
 
   // DISPATCH
-  // The two oldest records of the store go to their clusters, in order.
+  // The oldest records of the store go to their clusters in order, as long
+  // as each finds room. A record that finds none holds back the ones behind
+  // it, which are needed no earlier.
   logic [N_CLUSTERS-1:0][ARMED_CNT_W-1:0] count_q;
-  logic [CL_SEL_W-1:0] target0;
-  logic [CL_SEL_W-1:0] target1;
-  logic give0;
-  logic give1;
+  logic [DISPATCH-1:0][CL_SEL_W-1:0] target;
+  logic [DISPATCH-1:0] give;
 
-  assign target0 = CL_SEL_W'(head0_i.cluster);
-  assign target1 = CL_SEL_W'(head1_i.cluster);
-  assign give0 = head_valid_i[0] && count_q[target0] < ARMED_CNT_W'(ARMED);
-  assign give1 = give0 && head_valid_i[1]
-      && (target1 != target0 ? count_q[target1] < ARMED_CNT_W'(ARMED) : count_q[target0] == '0);
-  assign pop_o = {1'b0, give0} + {1'b0, give1};
+  always_comb begin
+    logic more;
+    more = 1'b1;
+    pop_o = '0;
+    for (int k = 0; k < DISPATCH; k++) begin
+      int room;
+      target[k] = CL_SEL_W'(head_i[k].cluster);
+      room = ARMED - int'(count_q[target[k]]);
+      for (int j = 0; j < k; j++) begin
+        if (target[j] == target[k]) begin
+          room = room - 1;
+        end
+      end
+      give[k] = more && head_valid_i[k] && room > 0;
+      more = give[k];
+      pop_o = pop_o + DISPATCH_W'(give[k]);
+    end
+  end
 
   // CURSORS AND FIELD REGISTERS
   armed_t [N_CLUSTERS-1:0][ARMED-1:0] armed_q;
@@ -192,13 +202,11 @@ module tj_boot_chains
           entries[0] = entries[1];
           count = count - 1'b1;
         end
-        if (give0 && target0 == CL_SEL_W'(c)) begin
-          entries[count[0]] = armed_of(head0_i);
-          count = count + 1'b1;
-        end
-        if (give1 && target1 == CL_SEL_W'(c)) begin
-          entries[count[0]] = armed_of(head1_i);
-          count = count + 1'b1;
+        for (int k = 0; k < DISPATCH; k++) begin
+          if (give[k] && target[k] == CL_SEL_W'(c)) begin
+            entries[count[0]] = armed_of(head_i[k]);
+            count = count + 1'b1;
+          end
         end
         armed_q[c] <= entries;
         count_q[c] <= count;
@@ -233,13 +241,7 @@ module tj_boot_chains
     end
   end
 
-  always_comb begin
-    all_done  = done_q == '1;
-    applied_o = '0;
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      applied_o = applied_o + (CLUSTER_W + 1)'(match[c]);
-    end
-  end
+  assign all_done = done_q == '1;
 
   // CHAIN STREAMS
   logic [N_CLUSTERS-1:0] shift_q;

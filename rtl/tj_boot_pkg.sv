@@ -42,6 +42,8 @@ package tj_boot_pkg;
   localparam int STORE_AW = 7;
   localparam int STORE_CNT_W = 7;
   localparam int ARMED = 2;  // records waiting in each cluster
+  localparam int DISPATCH = 4;  // records moved from the store per cycle
+  localparam int DISPATCH_W = 3;
   localparam int SLOT_W = 6;  // slot index, MAX_MEMS included
   localparam int OFFSET_W = CHAIN_LEN_W;  // bit offset in a cluster's data stream
   localparam int KEY_W = OFFSET_W + CLUSTER_W;

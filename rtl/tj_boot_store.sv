@@ -11,18 +11,16 @@ module tj_boot_store
     output logic         push_ready_o,
     output logic         full_o,
     output logic         empty_o,
-    // the two oldest records
-    output logic [1:0]   head_valid_o,
-    output fuse_record_t head0_o,
-    output fuse_record_t head1_o,
-    input  logic [1:0]   pop_i           // 0, 1 or 2 taken this cycle
+    // the oldest records
+    output logic         [DISPATCH-1:0] head_valid_o,
+    output fuse_record_t [DISPATCH-1:0] head_o,
+    input  logic         [DISPATCH_W-1:0] pop_i  // taken this cycle, oldest first
 );
 
   fuse_record_t [STORE_DEPTH-1:0] store_q;
   logic [STORE_AW-1:0] read_q;
   logic [STORE_AW-1:0] write_q;
   logic [STORE_CNT_W-1:0] count_q;
-  logic [STORE_AW-1:0] second;
 
   function automatic logic [STORE_AW-1:0] advance(logic [STORE_AW-1:0] index, int steps);
     int next;
@@ -30,10 +28,11 @@ module tj_boot_store
     return STORE_AW'(next >= STORE_DEPTH ? next - STORE_DEPTH : next);
   endfunction
 
-  assign second = advance(read_q, 1);
-  assign head0_o = store_q[read_q];
-  assign head1_o = store_q[second];
-  assign head_valid_o = {count_q >= STORE_CNT_W'(2), count_q != '0};
+  for (genvar k = 0; k < DISPATCH; k++) begin : g_head
+    assign head_o[k] = store_q[advance(read_q, k)];
+    assign head_valid_o[k] = int'(count_q) > k;
+  end
+
   assign full_o = int'(count_q) == STORE_DEPTH;
   assign empty_o = count_q == '0;
   assign push_ready_o = !full_o;

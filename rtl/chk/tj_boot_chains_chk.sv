@@ -10,8 +10,8 @@ module tj_boot_chains_chk
     input logic                                      rst_n,
     input logic                                      restart_i,
     input logic                                      pause_ok_i,
-    input logic [                 1:0]               head_valid_i,
-    input logic [                 1:0]               pop_o,
+    input logic [          DISPATCH-1:0]             head_valid_i,
+    input logic [        DISPATCH_W-1:0]             pop_o,
     input logic [        N_CLUSTERS-1:0][       1:0] count_q,
     input logic [        N_CLUSTERS-1:0]             match,
     input logic [        N_CLUSTERS-1:0]             stale,
@@ -27,12 +27,10 @@ module tj_boot_chains_chk
 );
 
   // DISPATCH
-  a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop_o == 2'd2 |-> head_valid_i == 2'b11);
-
-  a_pop_first :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_o != '0 |-> head_valid_i[0]);
+  for (genvar k = 0; k < DISPATCH; k++) begin : g_pop
+    a_pop_held :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(pop_o) > k |-> head_valid_i[k]);
+  end
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
     a_armed_bound :

@@ -9,7 +9,7 @@ module tj_boot_store_chk
     input logic                   push_i,
     input logic                   full_o,
     input logic [STORE_CNT_W-1:0] count_q,
-    input logic [            1:0] pop_i
+    input logic [ DISPATCH_W-1:0] pop_i
 );
 
   // FIFO
