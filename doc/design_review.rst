@@ -393,14 +393,10 @@ reset during shifting followed by a reboot. The faults are below.
        known-issues entry for the second load gives about one and a half
        times a paced boot, where this case is about 2.7 times.
      - high
-     - Open. A slot of m bits can take about m/2 records while the slot
-       before it shifts. The lead decides whether the loader must avoid
-       the second load for every image of 150 records, or the
-       specification states that limit and the boot time beyond it. The
-       known-issues figure needs correcting in either case.
-     - unit_boot budget_crowded, a known failure. It measured 13,617
-       cycles, with every chain loaded twice. unit_boot paced runs a
-       second load on the small bench and does not check its time.
+     - Fixed by the paced load with a shared store (PR-1 to PR-3). Every
+       chain starts together and records wait in need order, so slot 1
+       no longer waits.
+     - unit_boot budget_crowded, every chain loaded once
    * - AR-5
      - 1,023 memories of a 66-bit type (8,192 words, mux 4, four spare
        rows, two spare columns) and one memory without spares at index 0
@@ -414,10 +410,76 @@ reset during shifting followed by a reboot. The faults are below.
        the same. Before the change this layout booted in about 5,000
        cycles.
      - high
-     - Open. We see no fix within the 4-kbit staging that keeps both the
-       check and the budget for such layouts. One way is to pace each
-       cluster's own stream so that no cluster idles in a short slot. The
-       lead decides, and otherwise the specification names the layouts
-       that meet 6,000 cycles.
-     - unit_boot budget_mixed, a known failure. It measured 8,589
-       cycles, with the first shift in cycle 4,320.
+     - Fixed by the paced load with a shared store (PR-1 to PR-3). Every
+       chain is opened with LCH_OPEN_PACED and follows its own layout, so
+       slots may differ between clusters.
+     - unit_boot budget_mixed, every chain loaded once
+
+
+Review of the paced boot load
+-----------------------------
+
+The change of the boot load from lockstep slots to one pace per chain was
+reviewed from the requirements, the plan and the chain and loader sections
+of the specification. The change itself answers AR-4 and AR-5. We found
+sound the stuck shift enable guarantee under the new pacing, a reset in
+mid-load, a bad pass, the four-way merge with one fuse read outstanding and
+the read-out writing records in need order. The faults are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - PR-1
+     - Shorter chains start later so that all end together. Cluster 0
+       holds 32 memories of 66 bits (a 2,112-bit chain) and clusters 1 to
+       31 hold two 66-bit memories and 30 pads (162 bits). Records ordered
+       by segment position put the 124 short-cluster records ahead of
+       cluster 0's slot 2, which is needed 3,636 cycles before them, so
+       they must be held that long or cluster 0 stalls.
+     - high
+     - Every chain starts in the same cycle, so field offset and then
+       cluster is the order of need.
+     - unit_boot budget_pr1
+   * - PR-2
+     - Every chain has 2,112 bits. In 25 clusters slot 0 names only spare
+       row 0 and slot 1 names the other five spares (150 records). Slot
+       1's records are needed 188 to 278 cycles after the start, but 71
+       of them must be read before the slot-0 bits leave 66-bit segment
+       buffers, and the staging left beside 32 such buffers holds about
+       54. Every chain loses its pace and is loaded again, about 13,500
+       cycles.
+     - high
+     - Records wait in one shared store in need order, with two field
+       registers per cluster, instead of 32 expanded segment buffers.
+       Staging is 3,973 bits, counted from the RTL.
+     - unit_boot budget_pr2
+   * - PR-3
+     - The start cannot be chosen from the first segments. With slot 0
+       empty and slot 1 full in 25 clusters, an early start leaves record
+       150 arriving 280 cycles late. With all 150 records in slot 0 of 25
+       clusters, reading them takes about 585 cycles against a need within
+       146 cycles of the start.
+     - high
+     - The chains start once every record is merged or the store is full,
+       whichever comes first, so the start follows the records actually
+       read. The store feeds four records a cycle into the field
+       registers.
+     - unit_boot budget_pr3a, budget_pr3b, budget_dense_fields,
+       budget_types, each against 6,000 cycles
+   * - PR-4
+     - Collar 5 of cluster 9 has its shift enable stuck at 0. The paced
+       load fails its update, the plan loads it again after a 4,260-cycle
+       length check, it fails again, and repair-done comes after about
+       13,500 cycles while the 31 good clusters stay busy.
+     - medium
+     - A chain the loader paced exactly that fails its update is faulty.
+       It is not loaded again, its error is reported and the other
+       clusters are released at once. Only a chain with a late record is
+       loaded again, and the loader closes it without update first.
+     - unit_boot stuck_enable, stuck_enable_high, paced

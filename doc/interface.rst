@@ -3216,43 +3216,63 @@ Boot
 
 After reset release in a build with fuses, tj_boot waits until every
 present cluster's link is ready and then loads the chains from the array.
-It holds no repair image. Fuse contents pass through a byte window per
-stream and one 66-bit slot buffer per cluster on their way to the chains.
+It holds no repair image. Records pass through a byte window per stream,
+one shared store and two field registers per cluster on their way to the
+chains (see `Staging`_).
 
 1. The walk reads the array from word 0 and checks every pass by its
    majority count and CRC. A bad pass is counted, and ERR_FUSE_CRC is
-   recorded for it. An OPEN goes to every cluster during the walk, with
-   the cluster's chain length from the type table and TYPE_MAP. It is
-   LCH_OPEN_PACED when every slot has the same segment length in every
-   cluster and no segment is shorter than 16 bits, and LCH_OPEN otherwise.
-   A shorter slot leaves too little time to place the records of the next
-   one, so a paced load would have to wait and be loaded twice.
+   recorded for it. During the walk every cluster gets LCH_OPEN_PACED with
+   its chain length from the type table and TYPE_MAP.
 2. The valid passes are read again as up to four record streams and merged
-   by (slot, cluster). Among records with the same key the earlier pass is
-   applied first, so the later pass wins where two name the same spare.
-   Once every cluster has answered its OPEN and the records of slot 0 are in
-   the slot buffers, the marker is shifted into every chain, then slot 0,
-   slot 1 and so on, a shift every other cycle (see `Chain stream`_). In
-   each slot every cluster shifts its own memory's segment and a cluster
-   with a shorter segment idles. The records of the next slot are written
-   into the slot buffers while the current slot shifts out. A slot whose
-   records are not all in place when the previous slot ends waits for them.
-3. When the last slot has left, LCH_UPDATE goes to every cluster.
-4. A chain opened with LCH_OPEN_PACED whose UPDATE is answered with
-   marker_ok = 0 is loaded a second time. It gets LCH_OPEN, the valid
-   passes are streamed again, and only these chains shift, in the same way,
-   before their LCH_UPDATE. A first load fails this way when a slot had to
-   wait (a slow fuse array, or many records in one slot) or when the chain
-   is faulty.
-5. A cluster whose last check passed gets DN_RELEASE. Every other cluster
+   by their key (field offset, cluster), lowest first. The field offset is
+   the stream position of the spare's enable bit in its cluster's data, as
+   `Pass format`_ defines it. Where two passes name the same spare, the
+   record of the earlier pass is dropped, so the later pass wins.
+3. Merged records enter the store, which holds 80, in key order. Up to
+   four records a cycle move from the front of the store into the field
+   registers of their clusters, in store order, as long as each finds a
+   free register. A record that finds none holds back the records behind
+   it, which are needed no earlier.
+4. The load starts once every cluster has answered its OPEN and either
+   every record is merged or the store is full. In that cycle (T0) every
+   chain starts its 16 marker shifts, and then shifts its L data bits, one
+   shift every other cycle with no pause. Data bit b of every chain is
+   shifted in cycle T0 + 2(16 + b), so key order is the order of need. A
+   shorter chain ends earlier.
+5. Each cluster follows its own chain layout. At the first bit of each
+   spare's field it compares the field with its oldest field register. A
+   record that names this field is shifted in as its enable bit and then its
+   value bits, LSB first. Any other field is shifted in as zeros, and so is
+   the pad bit of a memory without spares.
+6. When every chain has ended and every record has been placed, LCH_UPDATE
+   goes to every cluster whose load had no late record, and LCH_CLOSE to
+   the others.
+7. A chain closed in step 6 is loaded a second time. It gets LCH_OPEN, the
+   valid passes are streamed again, and only these chains shift, all in
+   the same cycles. Their data shifts may pause. Data bit b is shifted only
+   when every record with an offset up to b has reached its field register.
+   LCH_UPDATE follows as in step 6.
+8. A cluster whose last check passed gets DN_RELEASE. Every other cluster
    gets its bit in BOOT_CHAIN_ERR and no DN_RELEASE, so its collars stay
    busy until software writes CTRL.RELEASE. ERR_CHAIN is recorded once when
    any cluster failed.
 
+A record is late when it reaches its cluster's field registers after the
+first bit of its field was shifted, or after the chain has ended. The
+loader itself sees this, so a chain that lost a record is never updated.
+With the array of `Fuse store and boot`_ and at most 150 records a record
+can be late only in the first load and only when the array is slower than
+required. A chain whose first load had no late record was shifted exactly
+at its pace. If its UPDATE fails, the chain is faulty, and it is not loaded
+again. Its cluster fails the boot, and the other clusters are released
+without waiting for it.
+
 The loader is busy from the first cycle after rst_n rises. It requests
 DN_RELEASE in its last busy cycle, and its done output, which sets
 repair_done, rises in the next one. repair_done must rise within 6,000
-cycles of reset release with 1,024 memories and 150 records.
+cycles of reset release with 1,024 memories and 150 records, for every
+layout of types and records.
 
 Walk and records
 ^^^^^^^^^^^^^^^^
@@ -3266,30 +3286,32 @@ counted as found and bad. BOOT_STATUS reports what the walk found:
 - Passes found counts every pass walked, good or bad.
 - Bad passes counts the passes with a wrong CRC or a count that runs past
   the array. Bit 2 is set when there is at least one.
-- Records applied counts the records written into a slot buffer in the
-  first load, including records that a later pass overwrites.
+- Records applied counts the records that enter the store in the first
+  load. That is one for each spare that a valid pass names, because records
+  dropped by a later pass or for naming no spare are not counted.
 
-A record is applied only when it names a present cluster (below
+A record names a spare only when it names a present cluster (below
 N_CLUSTERS), a present memory (below N_MEMS) and a spare that the memory's
-type has. Other records are dropped and not counted. A row record keeps the
-low rb bits of its address and a column record keeps bits [20:13]. Spares
-that no valid record names are shifted in as zero, and so is the pad bit
-of a memory without spares.
+type has. Other records are dropped, wherever they stand in their pass. A
+row record keeps the low rb bits of its address and a column record keeps
+bits [20:13]. Spares that no valid record names are shifted in as zero.
 
-Records must be in chain order within a pass. The merge takes a record
-when every stream holds one, lowest key first, and a record whose slot has
-already been shifted when the merge reaches it is dropped. Only a pass
-written out of chain order can lose records this way.
+Records must be in key order within a pass. The merge takes a record when
+every stream holds one, and its keys must rise. A record whose key is not
+above the last one merged can only come from a pass out of order. It is
+dropped and its cluster counts as late, so the chain is loaded again, and
+when it happens again in the second load the cluster fails the boot.
 
 Chains and links
 ^^^^^^^^^^^^^^^^
 
 Shifts go to a cluster only between the answer to its OPEN and its
-LCH_UPDATE, and only while its link is ready. A cluster fails the boot,
-with its bit in BOOT_CHAIN_ERR, when its OPEN or LCH_UPDATE is refused,
-when the check of its last LCH_UPDATE fails (see `Marker and update`_), or
-when its link restarts during the boot (the restart closes the chain, so
-the update is refused).
+LCH_UPDATE or LCH_CLOSE, and only while its link is ready. A cluster fails
+the boot, with its bit in BOOT_CHAIN_ERR, when its OPEN, LCH_UPDATE or
+LCH_CLOSE is refused, when the check of its LCH_UPDATE fails (see `Marker
+and update`_), when it has a late record in the second load, or when its
+link restarts during the boot (the restart closes the chain, so the next
+command is refused).
 
 A reset of the hub during boot stops the boot, and it starts again from
 the link wait after the reset ends. The link restart closes every open
@@ -3297,58 +3319,80 @@ chain without update, so the chains are loaded again from the start.
 
 Fuse reads go through the fuse controller with one read outstanding. The
 walk reads every word from word 0 up to the end of the list, and may read
-one word beyond it. The streams read again every word that holds a record
+one word beyond it. Each load reads again every word that holds a record
 of a valid pass, so a word shared by two passes is read once per stream.
 
 Timing
 ^^^^^^
 
-With 1,024 memories of 66-bit segments, 150 records in four passes, a
-fuse read every five cycles and two link stages in each direction, boot
-takes the following. Every chain is opened with LCH_OPEN_PACED and loaded
-once.
+With 1,024 memories of 66-bit segments, 150 records in four passes and two
+link stages in each direction, boot takes the figures below. The fuse array
+of the unit bench answers four cycles after the strobe and takes a read
+every five cycles. Behind the fuse controller a read takes six cycles,
+which adds one cycle for each of the 234 reads.
 
 ============================== ========= ======================================
 Step                           Cycles    Source
 ============================== ========= ======================================
 link ready                     42        LINK_DRAIN and the DN_SYNC round trip
-walk                           606       120 words at about five cycles each
-records of slot 0              56 to 62  read after the walk, before the marker
-shift                          4,255     marker and 32 slots of 66 bits, 2,128
-                                         shifts two cycles apart
+walk                           about 600 120 words, about five cycles each
+records before the start       about 540 every record merged, or the store
+                                         full
+shift                          4,255     marker and 2,112 data bits, two
+                                         cycles apart
 update and release             15        LCH_UPDATE round trip, DN_RELEASE
-total                          4,979     unit_boot budget_1 and budget_2 in
-                                         make test, 4,979 and 4,973
+total, worst layout            5,587     unit_boot stuck_enable in make test
 ============================== ========= ======================================
 
-The OPEN answers come back during the walk. The marker waits for the
-records of slot 0, because a paced chain must not pause after it. From then
-on no slot waits in these runs. A record whose field is still covered by
-the bits of the slot being shifted is set aside in one of four held
-entries, so the records behind it go on into the slot buffers, and a held
-record is written at the latest in the cycle its slot begins. A slot waits
-only when all four entries are taken, its records have not been read, or
-the slot before it was too short to place them.
+Every budget case of unit_boot (make test) measured the figures below.
+Each case loads every healthy chain once.
 
-A chain opened with LCH_OPEN answers only after its length check, 2L+36
-cycles after the clear, so when the slots differ between clusters the
-marker starts after the longest check instead of after the walk. A second
-load adds its OPEN, the length check and a whole load again.
+================================ =========================
+Case                             repair-done after (cycles)
+================================ =========================
+budget_1, budget_2               5,443 and 5,483
+budget_mixed                     5,531
+budget_crowded                   5,435
+budget_types                     2,967
+budget_pr1                       5,409
+budget_pr2                       5,527
+budget_pr3a, budget_pr3b         5,525 and 5,533
+budget_one_cluster               5,321
+budget_four_passes               5,555
+budget_dense_fields              2,639
+budget_reset                     5,551
+stuck_enable, stuck_enable_high  5,587 and 5,543
+================================ =========================
+
+The OPEN answers come back during the walk. The start waits for the store,
+not for a lead computed in advance. With at most 150 records in the store
+and the field registers, every record is merged before the start unless
+the records crowd into few clusters, and then they are needed more slowly
+than the array delivers them. The store feeds four records a cycle, so it
+keeps up with 32 clusters that each need a record every ten cycles (5-bit
+row fields).
 
 Staging
 ^^^^^^^
 
-At 32 clusters the loader holds 2,991 bits of fuse contents.
+At 32 clusters the loader holds 3,973 bits of fuse contents and records.
 
-==================================== ======
-Storage                              Bits
-==================================== ======
-slot buffers, 32 x 66                2,112
-stream windows, 4 x 128              512
-walk byte window and header          96
-held records, 4 x 51                 204
-merged record and record pipeline    67
-==================================== ======
+======================================== ======
+Storage                                  Bits
+======================================== ======
+store, 80 x 24                           1,920
+field registers, 32 x 2 x 19             1,216
+field being shifted, 32 x 11             352
+stream windows, 4 x 64                   256
+walk byte window, header and CRC byte    104
+stream head keys and last merged key     85
+pass record counts, 4 x 10               40
+======================================== ======
+
+The chain layout is held apart from the staging. A table of the start
+offset of every slot of every cluster (12 bits each, 12,288 bits at full
+size) is filled from the type table and TYPE_MAP after reset, and each
+cluster has a cursor of 18 bits that follows its chain's fields.
 
 Registers
 ~~~~~~~~~
@@ -3407,7 +3451,7 @@ fuse or boot register access has 4 wait states.
      - BOOT_CHAIN_ERR
      - RO
      - 0
-     - Bit c: cluster c's marker was not found at boot
+     - Bit c: cluster c failed its boot load
 
 FUSE_STATUS bits [28:1], FUSE_ERR_ADDR and FUSE_ERR_COUNT are cleared when
 a PROGRAM write is accepted. The walk, count and error fields then fill in
