@@ -95,11 +95,17 @@ module tj_boot
   // CHAIN LAYOUT
   logic layout_ready;
   geometry_t [TYPES-1:0] geometry;
-  fuse_record_t decode_record;
+  spare_name_t decode_name;
   logic decode_valid;
   logic [OFFSET_W-1:0] decode_offset;
   fuse_record_t [DISPATCH-1:0] store_head;
   logic [OFFSET_W-1:0] store_offset;
+  spare_name_t store_name;
+
+  assign store_name.cluster = store_head[0].cluster;
+  assign store_name.mem = store_head[0].mem;
+  assign store_name.col = store_head[0].col;
+  assign store_name.spare = store_head[0].spare;
 
   tj_boot_layout #(
       .N_CLUSTERS(N_CLUSTERS),
@@ -112,10 +118,10 @@ module tj_boot
       .ready_o       (layout_ready),
       .chain_len_o   (chain_len),
       .geometry_o    (geometry),
-      .head_i        (decode_record),
+      .head_i        (decode_name),
       .head_valid_o  (decode_valid),
       .head_offset_o (decode_offset),
-      .store_i       (store_head[0]),
+      .store_i       (store_name),
       .store_offset_o(store_offset)
   );
 
@@ -146,7 +152,7 @@ module tj_boot
       .rd_ack_i       (fuse_rd.ack),
       .rd_data_i      (fuse_rd.data),
       .rd_idle_o      (stream_idle),
-      .decode_o       (decode_record),
+      .decode_o       (decode_name),
       .decode_valid_i (decode_valid),
       .decode_offset_i(decode_offset),
       .push_o         (push),
@@ -195,8 +201,17 @@ module tj_boot
   logic [N_CLUSTERS-1:0] late;
   logic retry_q;  // second load running
 
-  assign frontier_open = store_empty && stream_done;
-  assign frontier = !store_empty ? store_offset : last_offset;
+  // The frontier only rises during a load, so a value one cycle old is safe
+  // and keeps the store lookup off the shift path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frontier_open <= 1'b0;
+      frontier <= '0;
+    end else begin
+      frontier_open <= store_empty && stream_done;
+      frontier <= !store_empty ? store_offset : last_offset;
+    end
+  end
 
   tj_boot_chains #(
       .N_CLUSTERS(N_CLUSTERS),

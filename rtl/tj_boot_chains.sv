@@ -45,34 +45,37 @@ module tj_boot_chains
     return MEM_IDX_W'(N_MEMS - 1 - int'(slot));
   endfunction
 
-  function automatic logic [FIELD_W-1:0] first_field(geometry_t geometry);
-    if (geometry.rows != '0) return '0;
-    if (geometry.cols != '0) return FIELD_COL;
+  function automatic logic [FIELD_W-1:0] first_field(logic [2:0] rows, logic [1:0] cols);
+    if (rows != '0) return '0;
+    if (cols != '0) return FIELD_COL;
     return FIELD_PAD;
   endfunction
 
-  function automatic logic [FIELD_BIT_W-1:0] last_bit(geometry_t geometry, logic [FIELD_W-1:0] field);
+  function automatic logic [FIELD_BIT_W-1:0] last_bit(logic [4:0] row_entry,
+                                                       logic [FIELD_W-1:0] field);
     if (field == FIELD_PAD) return '0;
     if (field[2]) return FIELD_BIT_W'(COL_ENTRY_W - 1);
-    return FIELD_BIT_W'(geometry.row_entry - 1'b1);
+    return FIELD_BIT_W'(row_entry - 1'b1);
   endfunction
 
   // Field after this one in the segment, FIELD_PAD past the last.
-  function automatic logic [FIELD_W-1:0] next_field(geometry_t geometry, logic [FIELD_W-1:0] field);
+  function automatic logic [FIELD_W-1:0] next_field(logic [2:0] rows, logic [1:0] cols,
+                                                    logic [FIELD_W-1:0] field);
     if (!field[2]) begin
-      if (3'(field) + 1'b1 < geometry.rows) return field + 1'b1;
-      if (geometry.cols != '0) return FIELD_COL;
+      if (field + 1'b1 < rows) return field + 1'b1;
+      if (cols != '0) return FIELD_COL;
       return FIELD_PAD;
     end
-    if (field == FIELD_COL && geometry.cols == 2'd2) return FIELD_COL + 1'b1;
+    if (field == FIELD_COL && cols == 2'd2) return FIELD_COL + 1'b1;
     return FIELD_PAD;
   endfunction
 
-  function automatic armed_t armed_of(fuse_record_t record);
+  function automatic armed_t armed_of(logic [MEM_IDX_W-1:0] mem, logic col, logic [1:0] spare,
+                                      logic [ROW_W-1:0] addr);
     armed_t entry;
-    entry.mem = record.mem;
-    entry.field = field_of(record);
-    entry.value = record.col ? ROW_W'(record.addr[BIT_W-1:0]) : record.addr;
+    entry.mem = mem;
+    entry.field = field_of(col, spare);
+    entry.value = col ? ROW_W'(addr[BIT_W-1:0]) : addr;
     return entry;
   endfunction
 
@@ -164,14 +167,14 @@ module tj_boot_chains
 
   always_comb begin
     for (int c = 0; c < N_CLUSTERS; c++) begin
-      armed_t front;
+      logic [FIELD_W-1:0] front_field;
       logic [SLOT_W-1:0] front_slot;
       logic same_field;
       logic passed;
-      front = armed_q[c][0];
-      front_slot = SLOT_W'(N_MEMS - 1 - int'(front.mem));
-      same_field = front_slot == slot_q[c] && front.field == field_q[c];
-      passed = front_slot < slot_q[c] || (front_slot == slot_q[c] && front.field < field_q[c]);
+      front_field = armed_q[c][0].field;
+      front_slot = SLOT_W'(N_MEMS - 1 - int'(armed_q[c][0].mem));
+      same_field = front_slot == slot_q[c] && front_field == field_q[c];
+      passed = front_slot < slot_q[c] || (front_slot == slot_q[c] && front_field < field_q[c]);
       match[c] = count_q[c] != '0 && !done_q[c] && same_field && bit_q[c] == '0 && data_step;
       stale[c] = count_q[c] != '0 && (done_q[c] || passed || (same_field && bit_q[c] != '0));
       out_bit[c] = bit_q[c] == '0 ? match[c] : value_q[c][0];
@@ -188,7 +191,8 @@ module tj_boot_chains
       value_q <= '0;
       for (int c = 0; c < N_CLUSTERS; c++) begin
         type_q[c]  <= type_of(c, mem_at('0));
-        field_q[c] <= first_field(geometry_i[type_of(c, mem_at('0))]);
+        field_q[c] <= first_field(geometry_i[type_of(c, mem_at('0))].rows,
+                                  geometry_i[type_of(c, mem_at('0))].cols);
       end
     end else begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
@@ -204,7 +208,8 @@ module tj_boot_chains
         end
         for (int k = 0; k < DISPATCH; k++) begin
           if (give[k] && target[k] == CL_SEL_W'(c)) begin
-            entries[count[0]] = armed_of(head_i[k]);
+            entries[count[0]] = armed_of(head_i[k].mem, head_i[k].col, head_i[k].spare,
+                                         head_i[k].addr);
             count = count + 1'b1;
           end
         end
@@ -222,18 +227,22 @@ module tj_boot_chains
           end else begin
             value_q[c] <= value_q[c] >> 1;
           end
-          if (bit_q[c] != last_bit(geometry_i[type_q[c]], field_q[c])) begin
+          if (bit_q[c] != last_bit(geometry_i[type_q[c]].row_entry, field_q[c])) begin
             bit_q[c] <= bit_q[c] + 1'b1;
           end else begin
+            logic [FIELD_W-1:0] following;
+            logic [TYPE_W-1:0] next_type;
+            following = next_field(geometry_i[type_q[c]].rows, geometry_i[type_q[c]].cols, field_q[c]);
+            next_type = type_of(c, mem_at(slot_q[c] + 1'b1));
             bit_q[c] <= '0;
-            if (next_field(geometry_i[type_q[c]], field_q[c]) != FIELD_PAD) begin
-              field_q[c] <= next_field(geometry_i[type_q[c]], field_q[c]);
+            if (following != FIELD_PAD) begin
+              field_q[c] <= following;
             end else if (int'(slot_q[c]) == N_MEMS - 1) begin
               done_q[c] <= 1'b1;
             end else begin
               slot_q[c]  <= slot_q[c] + 1'b1;
-              type_q[c]  <= type_of(c, mem_at(slot_q[c] + 1'b1));
-              field_q[c] <= first_field(geometry_i[type_of(c, mem_at(slot_q[c] + 1'b1))]);
+              type_q[c]  <= next_type;
+              field_q[c] <= first_field(geometry_i[next_type].rows, geometry_i[next_type].cols);
             end
           end
         end

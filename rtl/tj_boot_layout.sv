@@ -14,15 +14,13 @@ module tj_boot_layout
     output logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len_o,
     output geometry_t [TYPES-1:0] geometry_o,
     // stream head position
-    input fuse_record_t head_i,
+    input spare_name_t head_i,
     output logic head_valid_o,  // present memory and a spare its type has
     output logic [OFFSET_W-1:0] head_offset_o,
     // store head position
-    input fuse_record_t store_i,
+    input spare_name_t store_i,
     output logic [OFFSET_W-1:0] store_offset_o
 );
-
-  localparam int ARITH_W = OFFSET_W + 1;
 
   if (N_CLUSTERS < 1 || N_CLUSTERS > MAX_CLUSTERS) begin : g_bad_clusters
     $error("tj_boot_layout: N_CLUSTERS %0d out of range", N_CLUSTERS);
@@ -98,33 +96,37 @@ module tj_boot_layout
   assign chain_len_o = sum_q;
 
   // RECORD POSITION
-  function automatic logic [ARITH_W-1:0] field_position(geometry_t geometry, fuse_record_t record);
-    if (record.col) begin
-      return ARITH_W'(geometry.col_base) + (record.spare[0] ? ARITH_W'(COL_ENTRY_W) : '0);
+  function automatic logic [OFFSET_W-1:0] field_position(logic [SEG_POS_W-1:0] col_base,
+                                                         logic [4:0] row_entry, logic col,
+                                                         logic [1:0] spare);
+    if (col) begin
+      return OFFSET_W'(col_base) + (spare[0] ? OFFSET_W'(COL_ENTRY_W) : '0);
     end
-    return (record.spare[0] ? ARITH_W'(geometry.row_entry) : '0)
-        + (record.spare[1] ? ARITH_W'(geometry.row_entry) << 1 : '0);
+    return (spare[0] ? OFFSET_W'(row_entry) : '0) + (spare[1] ? OFFSET_W'(row_entry) << 1 : '0);
   endfunction
 
-  function automatic logic [OFFSET_W-1:0] offset_of(fuse_record_t record);
+  function automatic logic [OFFSET_W-1:0] offset_of(logic [CLUSTER_W-1:0] cluster,
+                                                    logic [MEM_IDX_W-1:0] mem, logic col,
+                                                    logic [1:0] spare);
     logic [SLOT_W-1:0] slot;
-    logic [ARITH_W-1:0] offset;
-    if (int'(record.cluster) >= N_CLUSTERS || int'(record.mem) >= N_MEMS) begin
+    logic [TYPE_W-1:0] mem_type;
+    if (int'(cluster) >= N_CLUSTERS || int'(mem) >= N_MEMS) begin
       return '0;
     end
-    slot = SLOT_W'(N_MEMS - 1 - int'(record.mem));
-    offset = ARITH_W'(slot_base_q[record.cluster][slot])
-        + field_position(geometry_q[type_of(record.cluster, record.mem)], record);
-    return OFFSET_W'(offset);
+    slot = SLOT_W'(N_MEMS - 1 - int'(mem));
+    mem_type = type_of(cluster, mem);
+    return slot_base_q[cluster][slot]
+        + field_position(geometry_q[mem_type].col_base, geometry_q[mem_type].row_entry, col, spare);
   endfunction
 
-  geometry_t head_geometry;
+  logic [2:0] head_rows;
+  logic [1:0] head_cols;
 
-  assign head_geometry = geometry_q[type_of(head_i.cluster, head_i.mem)];
+  assign head_rows = geometry_q[type_of(head_i.cluster, head_i.mem)].rows;
+  assign head_cols = geometry_q[type_of(head_i.cluster, head_i.mem)].cols;
   assign head_valid_o = int'(head_i.cluster) < N_CLUSTERS && int'(head_i.mem) < N_MEMS
-      && (head_i.col ? !head_i.spare[1] && 2'(head_i.spare) < head_geometry.cols
-                     : 3'(head_i.spare) < head_geometry.rows);
-  assign head_offset_o = offset_of(head_i);
-  assign store_offset_o = offset_of(store_i);
+      && (head_i.col ? !head_i.spare[1] && head_i.spare < head_cols : 3'(head_i.spare) < head_rows);
+  assign head_offset_o = offset_of(head_i.cluster, head_i.mem, head_i.col, head_i.spare);
+  assign store_offset_o = offset_of(store_i.cluster, store_i.mem, store_i.col, store_i.spare);
 
 endmodule

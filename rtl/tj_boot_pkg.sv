@@ -56,6 +56,13 @@ package tj_boot_pkg;
   localparam int FIELD_BIT_W = 4;
 
   typedef struct packed {
+    logic [CLUSTER_W-1:0] cluster;
+    logic [MEM_IDX_W-1:0] mem;
+    logic                 col;
+    logic [1:0]           spare;
+  } spare_name_t;
+
+  typedef struct packed {
     logic [MEM_IDX_W-1:0] mem;
     logic [FIELD_W-1:0]   field;
     logic [ROW_W-1:0]     value;  // row address, or bit index in [7:0]
@@ -68,8 +75,8 @@ package tj_boot_pkg;
     logic [1:0]           cols;
   } geometry_t;
 
-  function automatic logic [FIELD_W-1:0] field_of(fuse_record_t record);
-    return record.col ? FIELD_COL | FIELD_W'(record.spare[0]) : FIELD_W'(record.spare);
+  function automatic logic [FIELD_W-1:0] field_of(logic col, logic [1:0] spare);
+    return col ? FIELD_COL | FIELD_W'(spare[0]) : FIELD_W'(spare);
   endfunction
 
   // CRC-16/CCITT over one byte, bit 0 first

@@ -18,7 +18,7 @@ module tj_boot_stream
     input  logic         [ FUSE_WORD_W-1:0]              rd_data_i,
     output logic                                         rd_idle_o,
     // head positions from the layout
-    output fuse_record_t                                 decode_o,
+    output spare_name_t                                  decode_o,
     input  logic                                         decode_valid_i,
     input  logic         [    OFFSET_W-1:0]              decode_offset_i,
     // merged records
@@ -105,7 +105,10 @@ module tj_boot_stream
     end
   end
 
-  assign decode_o = head_record[decode_stream];
+  assign decode_o.cluster = head_record[decode_stream].cluster;
+  assign decode_o.mem = head_record[decode_stream].mem;
+  assign decode_o.col = head_record[decode_stream].col;
+  assign decode_o.spare = head_record[decode_stream].spare;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_i) begin

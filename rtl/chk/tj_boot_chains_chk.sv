@@ -3,8 +3,7 @@ module tj_boot_chains_chk
   import tj_pkg::*;
   import tj_boot_pkg::*;
 #(
-    parameter int N_CLUSTERS = 2,
-    parameter int N_MEMS = 4
+    parameter int N_CLUSTERS = 2
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -62,8 +61,7 @@ module tj_boot_chains_chk
 endmodule
 
 bind tj_boot_chains tj_boot_chains_chk #(
-    .N_CLUSTERS(N_CLUSTERS),
-    .N_MEMS    (N_MEMS)
+    .N_CLUSTERS(N_CLUSTERS)
 ) u_boot_chains_chk (
     .clk            (clk),
     .rst_n          (rst_n),

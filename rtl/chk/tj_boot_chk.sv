@@ -151,7 +151,14 @@ module tj_boot_chk
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_pace
     a_never_back_to_back :
     assert property (@(posedge clk) disable iff (!rst_n) !(shift[c] && gap_q[c]));
+
+    // Only the first load is paced, and its shifts come after the start.
+    a_paced_first :
+    assert property (@(posedge clk) disable iff (!rst_n) shift[c] && paced_q[c] |-> !retry_q);
   end
+
+  a_shift_started :
+  assert property (@(posedge clk) disable iff (!rst_n) shift != '0 |-> started);
 
   a_release_found :
   assert property (@(posedge clk) disable iff (!rst_n) (release_req & ~found_q) == '0);

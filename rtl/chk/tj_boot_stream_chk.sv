@@ -35,6 +35,9 @@ module tj_boot_stream_chk
   a_keyed_head :
   assert property (@(posedge clk) disable iff (!rst_n) (keyed_q & ~head) == '0);
 
+  a_keyed_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (keyed_q & ~live) == '0);
+
   a_emit_ready :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> push_ready_i);
 
