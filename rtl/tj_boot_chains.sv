@@ -52,7 +52,7 @@ module tj_boot_chains
   endfunction
 
   function automatic logic [FIELD_BIT_W-1:0] last_bit(logic [4:0] row_entry,
-                                                       logic [FIELD_W-1:0] field);
+                                                      logic [FIELD_W-1:0] field);
     if (field == FIELD_PAD) return '0;
     if (field[2]) return FIELD_BIT_W'(COL_ENTRY_W - 1);
     return FIELD_BIT_W'(row_entry - 1'b1);
@@ -73,7 +73,7 @@ module tj_boot_chains
   function automatic armed_t armed_of(logic [MEM_IDX_W-1:0] mem, logic col, logic [1:0] spare,
                                       logic [ROW_W-1:0] addr);
     armed_t entry;
-    entry.mem = mem;
+    entry.mem   = mem;
     entry.field = field_of(col, spare);
     entry.value = col ? ROW_W'(addr[BIT_W-1:0]) : addr;
     return entry;
@@ -134,7 +134,7 @@ module tj_boot_chains
 
   always_comb begin
     logic more;
-    more = 1'b1;
+    more  = 1'b1;
     pop_o = '0;
     for (int k = 0; k < DISPATCH; k++) begin
       int room;
@@ -190,16 +190,17 @@ module tj_boot_chains
       bit_q   <= '0;
       value_q <= '0;
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        type_q[c]  <= type_of(c, mem_at('0));
-        field_q[c] <= first_field(geometry_i[type_of(c, mem_at('0))].rows,
-                                  geometry_i[type_of(c, mem_at('0))].cols);
+        type_q[c] <= type_of(c, mem_at('0));
+        field_q[c] <= first_field(
+            geometry_i[type_of(c, mem_at('0))].rows, geometry_i[type_of(c, mem_at('0))].cols
+        );
       end
     end else begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
         armed_t [ARMED-1:0] entries;
         logic [ARMED_CNT_W-1:0] count;
         entries = armed_q[c];
-        count = count_q[c];
+        count   = count_q[c];
 
         // field register queue
         if (match[c] || stale[c]) begin
@@ -208,8 +209,8 @@ module tj_boot_chains
         end
         for (int k = 0; k < DISPATCH; k++) begin
           if (give[k] && target[k] == CL_SEL_W'(c)) begin
-            entries[count[0]] = armed_of(head_i[k].mem, head_i[k].col, head_i[k].spare,
-                                         head_i[k].addr);
+            entries[count[0]] =
+                armed_of(head_i[k].mem, head_i[k].col, head_i[k].spare, head_i[k].addr);
             count = count + 1'b1;
           end
         end
@@ -231,8 +232,9 @@ module tj_boot_chains
             bit_q[c] <= bit_q[c] + 1'b1;
           end else begin
             logic [FIELD_W-1:0] following;
-            logic [TYPE_W-1:0] next_type;
-            following = next_field(geometry_i[type_q[c]].rows, geometry_i[type_q[c]].cols, field_q[c]);
+            logic [ TYPE_W-1:0] next_type;
+            following =
+                next_field(geometry_i[type_q[c]].rows, geometry_i[type_q[c]].cols, field_q[c]);
             next_type = type_of(c, mem_at(slot_q[c] + 1'b1));
             bit_q[c] <= '0;
             if (following != FIELD_PAD) begin

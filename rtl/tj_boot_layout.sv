@@ -96,18 +96,16 @@ module tj_boot_layout
   assign chain_len_o = sum_q;
 
   // RECORD POSITION
-  function automatic logic [OFFSET_W-1:0] field_position(logic [SEG_POS_W-1:0] col_base,
-                                                         logic [4:0] row_entry, logic col,
-                                                         logic [1:0] spare);
+  function automatic logic [OFFSET_W-1:0] field_position(
+      logic [SEG_POS_W-1:0] col_base, logic [4:0] row_entry, logic col, logic [1:0] spare);
     if (col) begin
       return OFFSET_W'(col_base) + (spare[0] ? OFFSET_W'(COL_ENTRY_W) : '0);
     end
     return (spare[0] ? OFFSET_W'(row_entry) : '0) + (spare[1] ? OFFSET_W'(row_entry) << 1 : '0);
   endfunction
 
-  function automatic logic [OFFSET_W-1:0] offset_of(logic [CLUSTER_W-1:0] cluster,
-                                                    logic [MEM_IDX_W-1:0] mem, logic col,
-                                                    logic [1:0] spare);
+  function automatic logic [OFFSET_W-1:0] offset_of(
+      logic [CLUSTER_W-1:0] cluster, logic [MEM_IDX_W-1:0] mem, logic col, logic [1:0] spare);
     logic [SLOT_W-1:0] slot;
     logic [TYPE_W-1:0] mem_type;
     if (int'(cluster) >= N_CLUSTERS || int'(mem) >= N_MEMS) begin
@@ -115,8 +113,9 @@ module tj_boot_layout
     end
     slot = SLOT_W'(N_MEMS - 1 - int'(mem));
     mem_type = type_of(cluster, mem);
-    return slot_base_q[cluster][slot]
-        + field_position(geometry_q[mem_type].col_base, geometry_q[mem_type].row_entry, col, spare);
+    return slot_base_q[cluster][slot] + field_position(
+        geometry_q[mem_type].col_base, geometry_q[mem_type].row_entry, col, spare
+    );
   endfunction
 
   logic [2:0] head_rows;

@@ -3,18 +3,18 @@ module tj_boot_store
   import tj_pkg::*;
   import tj_boot_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         clear_i,
-    input  logic         push_i,
-    input  fuse_record_t push_record_i,
-    output logic         push_ready_o,
-    output logic         full_o,
-    output logic         empty_o,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear_i,
+    input  logic                          push_i,
+    input  fuse_record_t                  push_record_i,
+    output logic                          push_ready_o,
+    output logic                          full_o,
+    output logic                          empty_o,
     // the oldest records
-    output logic         [DISPATCH-1:0] head_valid_o,
-    output fuse_record_t [DISPATCH-1:0] head_o,
-    input  logic         [DISPATCH_W-1:0] pop_i  // taken this cycle, oldest first
+    output logic         [  DISPATCH-1:0] head_valid_o,
+    output fuse_record_t [  DISPATCH-1:0] head_o,
+    input  logic         [DISPATCH_W-1:0] pop_i           // taken this cycle, oldest first
 );
 
   fuse_record_t [STORE_DEPTH-1:0] store_q;

@@ -3,32 +3,32 @@ module tj_boot_stream
   import tj_pkg::*;
   import tj_boot_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         start_i,
-    input  logic         [      PASSES-1:0]              pass_valid_i,
-    input  logic         [      PASSES-1:0][BYTE_AW-1:0] pass_start_i,
-    input  logic         [      PASSES-1:0][COUNT_W-1:0] pass_count_i,
+    input logic clk,
+    input logic rst_n,
+    input logic start_i,
+    input logic [PASSES-1:0] pass_valid_i,
+    input logic [PASSES-1:0][BYTE_AW-1:0] pass_start_i,
+    input logic [PASSES-1:0][COUNT_W-1:0] pass_count_i,
     // fuse reads
-    input  logic                                         read_en_i,
-    output logic                                         rd_req_o,
-    output logic         [FUSE_WORD_AW-1:0]              rd_addr_o,
-    input  logic                                         rd_busy_i,
-    input  logic                                         rd_ack_i,
-    input  logic         [ FUSE_WORD_W-1:0]              rd_data_i,
-    output logic                                         rd_idle_o,
+    input logic read_en_i,
+    output logic rd_req_o,
+    output logic [FUSE_WORD_AW-1:0] rd_addr_o,
+    input logic rd_busy_i,
+    input logic rd_ack_i,
+    input logic [FUSE_WORD_W-1:0] rd_data_i,
+    output logic rd_idle_o,
     // head positions from the layout
-    output spare_name_t                                  decode_o,
-    input  logic                                         decode_valid_i,
-    input  logic         [    OFFSET_W-1:0]              decode_offset_i,
+    output spare_name_t decode_o,
+    input logic decode_valid_i,
+    input logic [OFFSET_W-1:0] decode_offset_i,
     // merged records
-    output logic                                         push_o,
-    output fuse_record_t                                 push_record_o,
-    input  logic                                         push_ready_i,
-    output logic                                         order_late_o,  // a record behind the last one pushed
-    output logic         [   CLUSTER_W-1:0]              order_cluster_o,
-    output logic         [    OFFSET_W-1:0]              last_offset_o,
-    output logic                                         done_o         // no record now or later
+    output logic push_o,
+    output fuse_record_t push_record_o,
+    input logic push_ready_i,
+    output logic order_late_o,  // a record behind the last one pushed
+    output logic [CLUSTER_W-1:0] order_cluster_o,
+    output logic [OFFSET_W-1:0] last_offset_o,
+    output logic done_o  // no record now or later
 );
 
   localparam int WINDOW_W = 8 * WINDOW_BYTES;
@@ -190,7 +190,7 @@ module tj_boot_stream
   always_comb begin
     popped = '0;
     if (pop) begin
-      popped[unusable ? unusable_stream : pick] = 1'b1;
+      popped[unusable?unusable_stream : pick] = 1'b1;
     end
   end
 

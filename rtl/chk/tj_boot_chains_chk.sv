@@ -5,24 +5,24 @@ module tj_boot_chains_chk
 #(
     parameter int N_CLUSTERS = 2
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      restart_i,
-    input logic                                      pause_ok_i,
-    input logic [          DISPATCH-1:0]             head_valid_i,
-    input logic [        DISPATCH_W-1:0]             pop_o,
-    input logic [        N_CLUSTERS-1:0][       1:0] count_q,
-    input logic [        N_CLUSTERS-1:0]             match,
-    input logic [        N_CLUSTERS-1:0]             stale,
-    input logic [        N_CLUSTERS-1:0]             done_q,
-    input logic [        N_CLUSTERS-1:0]             open_i,
-    input logic [        N_CLUSTERS-1:0]             shift_q,
-    input logic                                      started_q,
-    input logic [$clog2(MARKER_W+1)-1:0]             marker_q,
-    input logic                                      data_step,
-    input logic [          OFFSET_W-1:0]             position_q,
-    input logic                                      frontier_open_i,
-    input logic [          OFFSET_W-1:0]             frontier_i
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               restart_i,
+    input logic                               pause_ok_i,
+    input logic [          DISPATCH-1:0]      head_valid_i,
+    input logic [        DISPATCH_W-1:0]      pop_o,
+    input logic [        N_CLUSTERS-1:0][1:0] count_q,
+    input logic [        N_CLUSTERS-1:0]      match,
+    input logic [        N_CLUSTERS-1:0]      stale,
+    input logic [        N_CLUSTERS-1:0]      done_q,
+    input logic [        N_CLUSTERS-1:0]      open_i,
+    input logic [        N_CLUSTERS-1:0]      shift_q,
+    input logic                               started_q,
+    input logic [$clog2(MARKER_W+1)-1:0]      marker_q,
+    input logic                               data_step,
+    input logic [          OFFSET_W-1:0]      position_q,
+    input logic                               frontier_open_i,
+    input logic [          OFFSET_W-1:0]      frontier_i
 );
 
   // DISPATCH

@@ -23,8 +23,13 @@ module tj_boot_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(count_q) <= STORE_DEPTH);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !clear_i |=> int'(count_q) == int'($past(count_q)) + int'($past(push_i)) - int'($past(pop_i)));
+  assert property (@(posedge clk) disable iff (!rst_n) !clear_i |=> int'(count_q) == int'($past(
+      count_q
+  )) + int'($past(
+      push_i
+  )) - int'($past(
+      pop_i
+  )));
 
 endmodule
 
