@@ -147,8 +147,8 @@ direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,340 against 5,120 cycles) | `make test` (test_time) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,499 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,293 against 68,438 cycles) | `make test` (test_time) |
-| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 3,713 cycles at the top level, with a length check on every chain (0 and 4 stages not repeated since); 4,979 and 4,973 cycles in the loader's unit testbench with 66-bit segments and paced loads; 8,589 cycles with one memory without spares among 66-bit segments and 13,617 with 60 records in one slot (not met, see the known issues) | `make test` (fullsize_full boot_accept_s2, unit_boot budget_1, budget_2, budget_mixed, budget_crowded) |
-| Boot staging | at most 4 kbit | 2,991 bits of fuse data at 32 clusters | count from the RTL |
+| Boot to repair-done, 1,024 memories, 150 records, two stages | at most 6,000 cycles | 5,321 to 5,587 cycles in the loader's unit testbench over its budget cases, every healthy chain paced and loaded once (fuse read every five cycles); the top-level figure has not been measured since the paced load with a shared store | `make test` (unit_boot budget cases) |
+| Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.6% of lines (4,533 of 4,549), 98.4% of branches (1,874 of 1,905) | `make coverage` |
 | Test plan cover points | every point hit | 151 of 151 | `make coverage` |
