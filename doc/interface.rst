@@ -3286,9 +3286,9 @@ counted as found and bad. BOOT_STATUS reports what the walk found:
 - Passes found counts every pass walked, good or bad.
 - Bad passes counts the passes with a wrong CRC or a count that runs past
   the array. Bit 2 is set when there is at least one.
-- Records applied counts the records that enter the store in the first
-  load. That is one for each spare that a valid pass names, because records
-  dropped by a later pass or for naming no spare are not counted.
+- Records applied counts the records of valid passes that name a spare, as
+  the merge takes them in the first load. A record that a later pass
+  overrides is counted too, and a record that names no spare is not.
 
 A record names a spare only when it names a present cluster (below
 N_CLUSTERS), a present memory (below N_MEMS) and a spare that the memory's

@@ -134,6 +134,7 @@ module tj_boot
   logic push;
   fuse_record_t push_record;
   logic push_ready;
+  logic named;
   logic order_late;
   logic [CLUSTER_W-1:0] order_cluster;
   logic [OFFSET_W-1:0] last_offset;
@@ -158,6 +159,7 @@ module tj_boot
       .push_o         (push),
       .push_record_o  (push_record),
       .push_ready_i   (push_ready),
+      .named_o        (named),
       .order_late_o   (order_late),
       .order_cluster_o(order_cluster),
       .last_offset_o  (last_offset),
@@ -309,7 +311,7 @@ module tj_boot
           open_q[c] <= 1'b0;
         end
       end
-      if (push && !retry_q) begin
+      if (named && !retry_q) begin
         applied_q <= applied_q + 1'b1;
       end
       if (bad_pulse) begin
