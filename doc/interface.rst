@@ -3261,10 +3261,11 @@ chains (see `Staging`_).
 A record is late when it reaches its cluster's field registers after the
 first bit of its field was shifted, or after the chain has ended. The
 loader itself sees this, so a chain that lost a record is never updated.
-With the array of `Fuse store and boot`_ and at most 150 records a record
-can be late only in the first load and only when the array is slower than
-required. A chain whose first load had no late record was shifted exactly
-at its pace. If its UPDATE fails, the chain is faulty, and it is not loaded
+The second load waits for its records, so only a pass out of order (see
+`Walk and records`_) makes a record late there. In the first load a record
+can be late when the array is slower than required. No budget case of
+`Timing`_ had a late record. A chain whose first load had no late record
+was shifted exactly at its pace. If its UPDATE fails, the chain is faulty, and it is not loaded
 again. Its cluster fails the boot, and the other clusters are released
 without waiting for it.
 
@@ -3365,12 +3366,12 @@ stuck_enable, stuck_enable_high  5,587 and 5,543
 ================================ =========================
 
 The OPEN answers come back during the walk. The start waits for the store,
-not for a lead computed in advance. With at most 150 records in the store
-and the field registers, every record is merged before the start unless
-the records crowd into few clusters, and then they are needed more slowly
-than the array delivers them. The store feeds four records a cycle, so it
-keeps up with 32 clusters that each need a record every ten cycles (5-bit
-row fields).
+not for a lead computed in advance. The store and the field registers hold
+80 records plus two per cluster, so at 150 records the store fills before
+the start only when the records crowd into few clusters. Those clusters
+need their records more slowly than the array delivers them. The store
+feeds four records a cycle, so it keeps up with 32 clusters that each need
+a record every ten cycles (5-bit row fields).
 
 Staging
 ^^^^^^^
