@@ -14,6 +14,7 @@ module tj_boot_chk
     input link_chain_e [N_CLUSTERS-1:0] command,
     input logic                         retry_q,
     input logic                         started,
+    input logic        [N_CLUSTERS-1:0] late,
     input logic        [N_CLUSTERS-1:0] link_ready,
     input logic        [N_CLUSTERS-1:0] cmd_req,
     input logic        [N_CLUSTERS-1:0] cmd_busy,
@@ -128,6 +129,11 @@ module tj_boot_chk
         cmd_req[c] && command[c] inside {LCH_OPEN, LCH_OPEN_PACED}
         |-> (command[c] == LCH_OPEN) == retry_q);
 
+    // A chain that missed a record is never updated with that load.
+    a_late_not_updated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_req[c] && command[c] == LCH_UPDATE |-> !late[c]);
+
     // A chain that kept its pace and failed its update is faulty and is
     // never loaded again.
     a_no_reload_faulty :
@@ -184,6 +190,7 @@ bind tj_boot tj_boot_chk #(
     .command      (command),
     .retry_q      (retry_q),
     .started      (started),
+    .late         (late),
     .link_ready   (link_ready),
     .cmd_req      (cmd_req),
     .cmd_busy     (cmd_busy),
