@@ -1,4 +1,4 @@
-// Flat-port shell that lays out the boot loader with its pass check, streams, store and field registers.
+// Flat-port shell that lays out the boot loader with its streams, store and field registers.
 module tj_boot_syn
   import tj_pkg::*;
 #(
