@@ -3265,9 +3265,9 @@ The second load waits for its records, so only a pass out of order (see
 `Walk and records`_) makes a record late there. In the first load a record
 can be late when the array is slower than required. No budget case of
 `Timing`_ had a late record. A chain whose first load had no late record
-was shifted exactly at its pace. If its UPDATE fails, the chain is faulty, and it is not loaded
-again. Its cluster fails the boot, and the other clusters are released
-without waiting for it.
+was shifted exactly at its pace. If its UPDATE fails, the chain is faulty,
+and it is not loaded again. Its cluster fails the boot, and the other
+clusters are released without waiting for it.
 
 The loader is busy from the first cycle after rst_n rises. It requests
 DN_RELEASE in its last busy cycle, and its done output, which sets
