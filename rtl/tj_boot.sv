@@ -170,7 +170,7 @@ module tj_boot
   assign fuse_rd.addr = check_req ? check_addr : stream_req ? stream_addr : '0;
 
   // SHARED STORE
-  logic store_full;
+  logic store_nearly_full;
   logic store_empty;
   logic [DISPATCH-1:0] store_valid;
   logic [DISPATCH_W-1:0] store_pop;
@@ -182,7 +182,7 @@ module tj_boot
       .push_i       (push),
       .push_record_i(push_record),
       .push_ready_o (push_ready),
-      .full_o       (store_full),
+      .nearly_full_o(store_nearly_full),
       .empty_o      (store_empty),
       .head_valid_o (store_valid),
       .head_o       (store_head),
@@ -244,7 +244,7 @@ module tj_boot
 
   // SEQUENCE
   // Every chain is opened with LCH_OPEN_PACED, and all start together once
-  // every record is merged or the store is full. A chain whose record came
+  // every record is merged or the store is nearly full. A chain whose record came
   // too late is closed without update and loaded again after LCH_OPEN and
   // its length check. A chain that kept its pace and fails its update is
   // faulty and is not loaded again.
@@ -265,7 +265,7 @@ module tj_boot
   assign cmd_req = commanding ? ~sent_q & ~cmd_busy : '0;
   assign all_answered = &(answered_q | (cmd_ack & sent_q));
   assign go = state_q == BT_STREAM && &answered_q && !started
-      && (retry_q || store_full || stream_done);
+      && (retry_q || store_nearly_full || stream_done);
   assign drained = shifted && stream_done && store_empty && fields_empty;
   assign check_start = state_q == BT_LINK && &link_ready && layout_ready;
   assign stream_start = state_q == BT_CHECK && check_done;

@@ -41,6 +41,9 @@ package tj_boot_pkg;
   localparam int STORE_DEPTH = 80;  // merged records waiting for their cluster
   localparam int STORE_AW = 7;
   localparam int STORE_CNT_W = 7;
+  // The load starts with room left for the records that arrive during the
+  // marker, at one fuse word every five cycles, so the reads do not stall.
+  localparam int START_ROOM = 9;
   localparam int ARMED = 2;  // records waiting in each cluster
   localparam int DISPATCH = 4;  // records moved from the store per cycle
   localparam int DISPATCH_W = 3;

@@ -9,7 +9,7 @@ module tj_boot_store
     input  logic                          push_i,
     input  fuse_record_t                  push_record_i,
     output logic                          push_ready_o,
-    output logic                          full_o,
+    output logic                          nearly_full_o,  // START_ROOM or fewer places left
     output logic                          empty_o,
     // the oldest records
     output logic         [  DISPATCH-1:0] head_valid_o,
@@ -21,6 +21,7 @@ module tj_boot_store
   logic [STORE_AW-1:0] read_q;
   logic [STORE_AW-1:0] write_q;
   logic [STORE_CNT_W-1:0] count_q;
+  logic full;
 
   function automatic logic [STORE_AW-1:0] advance(logic [STORE_AW-1:0] index, int steps);
     int next;
@@ -33,9 +34,10 @@ module tj_boot_store
     assign head_valid_o[k] = int'(count_q) > k;
   end
 
-  assign full_o = int'(count_q) == STORE_DEPTH;
+  assign full = int'(count_q) == STORE_DEPTH;
+  assign nearly_full_o = int'(count_q) >= STORE_DEPTH - START_ROOM;
   assign empty_o = count_q == '0;
-  assign push_ready_o = !full_o;
+  assign push_ready_o = !full;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear_i) begin

@@ -7,14 +7,14 @@ module tj_boot_store_chk
     input logic                   rst_n,
     input logic                   clear_i,
     input logic                   push_i,
-    input logic                   full_o,
+    input logic                   full,
     input logic [STORE_CNT_W-1:0] count_q,
     input logic [ DISPATCH_W-1:0] pop_i
 );
 
   // FIFO
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> !full_o);
+  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> !full);
 
   a_pop_held :
   assert property (@(posedge clk) disable iff (!rst_n) int'(pop_i) <= int'(count_q));
@@ -38,7 +38,7 @@ bind tj_boot_store tj_boot_store_chk u_boot_store_chk (
     .rst_n  (rst_n),
     .clear_i(clear_i),
     .push_i (push_i),
-    .full_o (full_o),
+    .full   (full),
     .count_q(count_q),
     .pop_i  (pop_i)
 );
