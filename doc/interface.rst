@@ -3235,7 +3235,9 @@ chains (see `Staging`_).
    free register. A record that finds none holds back the records behind
    it, which are needed no earlier.
 4. The load starts once every cluster has answered its OPEN and either
-   every record is merged or the store is full. In that cycle (T0) every
+   every record is merged or the store has at most 9 free places. Those
+   places take the records read during the marker, so the reads go on. In
+   that cycle (T0) every
    chain starts its 16 marker shifts, and then shifts its L data bits, one
    shift every other cycle with no pause. Data bit b of every chain is
    shifted in cycle T0 + 2(16 + b), so key order is the order of need. A
@@ -3338,7 +3340,7 @@ Step                           Cycles    Source
 link ready                     42        LINK_DRAIN and the DN_SYNC round trip
 walk                           about 600 120 words, about five cycles each
 records before the start       about 540 every record merged, or the store
-                                         full
+                                         nearly full
 shift                          4,255     marker and 2,112 data bits, two
                                          cycles apart
 update and release             15        LCH_UPDATE round trip, DN_RELEASE
@@ -3368,7 +3370,7 @@ stuck_enable, stuck_enable_high  5,587 and 5,543
 The OPEN answers come back during the walk. The start waits for the store,
 not for a lead computed in advance. The store and the field registers hold
 80 records plus two per cluster, so at 150 records the store fills before
-the start only when the records crowd into few clusters. Those clusters
+every record is merged only when the records crowd into few clusters. Those clusters
 need their records more slowly than the array delivers them. The store
 feeds four records a cycle, so it keeps up with 32 clusters that each need
 a record every ten cycles (5-bit row fields).
