@@ -466,9 +466,9 @@ the read-out writing records in need order. The faults are below.
        clusters, reading them takes about 585 cycles against a need within
        146 cycles of the start.
      - high
-     - The chains start once every record is merged or the store is full,
-       whichever comes first, so the start follows the records actually
-       read. The store feeds four records a cycle into the field
+     - The chains start once every record is merged or the store is
+       nearly full, whichever comes first, so the start follows the records
+       actually read. The store feeds four records a cycle into the field
        registers.
      - unit_boot budget_pr3a, budget_pr3b, budget_dense_fields,
        budget_types, each against 6,000 cycles
