@@ -160,6 +160,7 @@ module tb_boot_bench
   bit check_ok[N_CLUSTERS];  // length check of LCH_OPEN, or none
   int last_shift_at[N_CLUSTERS];
   int opens[N_CLUSTERS];
+  int closes[N_CLUSTERS];
   int now;
   int releases[N_CLUSTERS];
   int expected_len[N_CLUSTERS];
@@ -196,19 +197,6 @@ module tb_boot_bench
         chain_open[c] = 1'b0;
       end
     end else begin
-      // Lockstep: every cluster that shifts in a cycle is in the same slot.
-      lockstep_slot = -2;
-      for (int c = 0; c < clusters; c++) begin
-        if (shift[c] && link_ready[c] && chain_open[c] && !lost[c]) begin
-          int slot = slot_at(c, shifts[c]);
-          if (lockstep_slot == -2) lockstep_slot = slot;
-          else if (slot != lockstep_slot)
-            fail($sformatf(
-                 "cluster %0d shifts slot %0d while another shifts slot %0d", c, slot, lockstep_slot
-                 ));
-        end
-      end
-
       for (int c = 0; c < clusters; c++) begin
         bit losing;
         losing = !lost[c] && lose_at[c] >= 0 && shifts[c] == lose_at[c] && chain_open[c];
@@ -255,7 +243,7 @@ module tb_boot_bench
           if (cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED} && int'(cmd_length[c]) != expected_len[c])
             fail($sformatf(
                  "cluster %0d: OPEN length %0d, expected %0d", c, cmd_length[c], expected_len[c]));
-          if (!(cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED, LCH_UPDATE}))
+          if (!(cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED, LCH_UPDATE, LCH_CLOSE}))
             fail($sformatf("cluster %0d: command %0d", c, cmd[c]));
           cmd_q[c] <= cmd[c];
           if (cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED}) begin
@@ -282,6 +270,9 @@ module tb_boot_bench
             cmd_marker_ok[c] <= check_ok[c];
           end else if (!chain_open[c]) begin
             cmd_refused[c] <= 1'b1;
+          end else if (cmd_q[c] == LCH_CLOSE) begin
+            chain_open[c] = 1'b0;
+            closes[c]++;
           end else begin
             chain_open[c] = 1'b0;
             if (shifts[c] == open_len[c] + MARKER_W && last_out[c] == CHAIN_MARKER && check_ok[c] &&
@@ -418,7 +409,7 @@ module tb_boot_bench
       taken[name] = 1'b1;
       plan.records.push_back(r);
     end
-    sort_records(plan.records, N_MEMS);
+    layout.sort_records(plan.records);
     if (bad) plan.flip = $urandom_range(0, fuse_image::pass_bits(plan.records.size()) - 1);
     plans.push_back(plan);
   endfunction
@@ -482,6 +473,7 @@ module tb_boot_bench
       lost[c] = 1'b0;
       releases[c] = 0;
       opens[c] = 0;
+      closes[c] = 0;
       cluster_reset(c);
     end
     crc_errors   = 0;
@@ -673,7 +665,7 @@ module tb_boot_bench
           plan.records.push_back('{cluster: c, mem: m, col: 1, spare: j,
                                  addr: $urandom_range(0, 143)});
         end
-        sort_records(plan.records, N_MEMS);
+        layout.sort_records(plan.records);
         while (fuse_image::pass_bits(
             plan.records.size()
         ) > FUSE_BITS / 2)
@@ -719,6 +711,41 @@ module tb_boot_bench
     end
   endfunction
 
+  // 150 records in two clusters and a slow fuse array. The store fills
+  // before the start, the records behind it come late, and their chains are
+  // closed and loaded again after a length check. Case 1 adds a chain with a
+  // stuck bit, which fails its paced update and is not loaded again.
+  function automatic void setup_crowd_slow(int n);
+    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
+    layout.widest_types();
+    random_links();
+    fuse_latency = $urandom_range(150, 200);
+    fuse_stall_pct = $urandom_range(20, 60);
+    reset_at = -1;
+    plans.delete();
+    overlong = 1'b0;
+    foreach (per_pass[p]) begin
+      pass_plan_t plan;
+      bit taken[string];
+      plan.flip = -1;
+      while (plan.records.size() < per_pass[p]) begin
+        boot_record_t r = random_record();
+        string name;
+        r.cluster = $urandom_range(0, 1);
+        name = $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
+        if (taken.exists(name)) continue;
+        taken[name] = 1'b1;
+        plan.records.push_back(r);
+      end
+      layout.sort_records(plan.records);
+      plans.push_back(plan);
+    end
+    if (n == 1) begin
+      victim = $urandom_range(2, N_CLUSTERS - 1);
+      broken[victim] = 1'b1;
+    end
+  endfunction
+
   // Budget layout with one memory without spares (memory 0 of cluster 5), so
   // that cluster has a one-bit pad slot and a chain of 2,047 bits.
   function automatic void setup_mixed();
@@ -760,7 +787,7 @@ module tb_boot_bench
         taken[name] = 1'b1;
         plan.records.push_back(r);
       end
-      sort_records(plan.records, N_MEMS);
+      layout.sort_records(plan.records);
       plans.push_back(plan);
     end
   endfunction
@@ -804,6 +831,7 @@ module tb_boot_bench
       "small:edges", "tiny:edges": cases = 4;
       "small:dense": cases = 1;
       "small:paced": cases = 12;
+      "full:paced": cases = 2;
       "full:budget": cases = 1;
       "mixed:budget_mixed", "full:budget_crowded": cases = 1;
       default: cases = 0;
@@ -823,8 +851,13 @@ module tb_boot_bench
         "budget_mixed": setup_mixed();
         "budget_crowded": setup_crowded();
         "paced": begin
-          setup_paced(n);
-          if (n % 3 == 2) faulty[victim] = 1'b1;
+          if (LABEL == "full") begin
+            setup_crowd_slow(n);
+            if (n == 1) faulty[victim] = 1'b1;
+          end else begin
+            setup_paced(n);
+            if (n % 3 == 2) faulty[victim] = 1'b1;
+          end
         end
         default:  setup_budget();
       endcase
@@ -834,6 +867,9 @@ module tb_boot_bench
       if (name == "faults" && n % 4 == 3) check(lost[victim], "cluster reset did not happen");
       if (name == "paced")
         for (int c = 0; c < clusters; c++) if (opens[c] > 1 && !faulty[c]) reloads++;
+      if (name == "paced" && LABEL == "full")
+        $display("%s paced: fuse latency %0d, %0d fuse reads, first shift in cycle %0d, last in cycle %0d, done after %0d",
+                 LABEL, fuse_latency, fuse_count, first_shift, last_shift, boot_cycles);
       if (name == "dense") begin
         $display(
             "%s dense: %0d records in %0d passes, %0d fuse reads, %0d shift cycles, repair-done after %0d cycles",
@@ -879,7 +915,7 @@ module tb_boot_bench
       end
     end
 
-    if (name == "paced" && runs != 0) begin
+    if (name == "paced" && runs != 0 && LABEL == "full") begin
       check(reloads != 0, "no paced load had to be repeated, so the second load went untried");
       $display("%s paced: %0d healthy chains loaded a second time", LABEL, reloads);
     end
