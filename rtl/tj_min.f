@@ -26,6 +26,10 @@ rtl/tj_cluster.sv
 rtl/tj_sched_cmp.sv
 rtl/tj_sched_time.sv
 rtl/tj_sched_scan.sv
+rtl/tj_sched_form.sv
+rtl/tj_sched_power.sv
+rtl/tj_sched_pending.sv
+rtl/tj_sched_result.sv
 rtl/tj_sched.sv
 rtl/tj_regs_prog.sv
 rtl/tj_regs.sv

@@ -276,7 +276,7 @@ bind tj_sched tj_sched_chk #(
     .rst_n        (rst_n),
     .active       (active_q),
     .budget       (budget_q),
-    .release_power(release_q + release_sum),
+    .release_power(u_power.release_q + u_power.release_sum),
     .launch_power (launch_add),
     .busy         (busy_q),
     .done         (done_q),
@@ -307,13 +307,13 @@ bind tj_sched tj_sched_chk #(
     .time_fresh   (u_time.state_q == 2'd1 && u_time.index_q == '0 && u_time.ops_q == '0 && u_time.pause_q == '0),
     .time_quiet   (!u_time.done_q && !u_time.elem_valid_q),
     .abort_flag   (abort_q),
-    .release_quiet(release_stage_q == '0 && release_part_q == '0),
-    .take_quiet   (!take_q && !take_launch_q),
-    .prep_quiet   (!prep_add_q && !total_add_q),
-    .sums_clear   (work_q == '0 && full_time_q == '0 && work_total_q == '0 && work_running_q == '0),
-    .counts_clear (quarter_q == '0 && index_q == '0 && cycles_q == '0),
+    .release_quiet(u_power.release_stage_q == '0 && u_power.release_part_q == '0),
+    .take_quiet   (!u_pending.take_q && !u_pending.take_launch_q),
+    .prep_quiet   (!u_pending.prep_add_q && !u_pending.total_add_q),
+    .sums_clear   (work_q == '0 && full_time_q == '0 && u_pending.work_total_q == '0 && u_pending.work_running_q == '0),
+    .counts_clear (u_pending.quarter_q == '0 && index_q == '0 && cycles_q == '0),
     .scan_control ({u_scan.issue_q, u_scan.draining_q, u_scan.done_q}),
     .scan_stages  ({u_scan.s1_valid_q, u_scan.s2_valid_q, u_scan.s3_valid_q, u_scan.s4_valid_q}),
     .crit_stages  ({u_scan.u_crit_cmp.valid1_q, u_scan.u_crit_cmp.valid2_q, u_scan.u_crit_cmp.valid_o}),
-    .form_valid   (form_valid)
+    .form_valid   (u_form.form_valid)
 );

@@ -14,6 +14,10 @@ export VERILOG_FILES = $(TJ_ROOT)/rtl/tj_pkg.sv \
                        $(TJ_ROOT)/rtl/tj_sched_cmp.sv \
                        $(TJ_ROOT)/rtl/tj_sched_time.sv \
                        $(TJ_ROOT)/rtl/tj_sched_scan.sv \
+                       $(TJ_ROOT)/rtl/tj_sched_form.sv \
+                       $(TJ_ROOT)/rtl/tj_sched_power.sv \
+                       $(TJ_ROOT)/rtl/tj_sched_pending.sv \
+                       $(TJ_ROOT)/rtl/tj_sched_result.sv \
                        $(TJ_ROOT)/rtl/tj_sched.sv \
                        $(TJ_ROOT)/syn/sched/tj_sched_syn.sv
 export SDC_FILE = $(TJ_ROOT)/syn/sched/constraint.sdc

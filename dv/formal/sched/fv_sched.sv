@@ -410,10 +410,10 @@ module fv_sched
   // Weight multiples registered while a group forms
   assign best_weight = type_table[u_sched.best_type].weight;
   always_comb begin
-    weights_ok = u_sched.form_weight_q == best_weight;
+    weights_ok = u_sched.u_form.form_weight_q == best_weight;
     if (sched_state > ST_FORM_COUNT) begin
       for (int k = 0; k < LANES; k++) begin
-        weights_ok &= 32'(u_sched.weight_times_q[k]) == 32'(best_weight) * (k + 1);
+        weights_ok &= 32'(u_sched.u_form.weight_times_q[k]) == 32'(best_weight) * (k + 1);
       end
     end
     if (sched_state == ST_LAUNCH) begin
@@ -438,14 +438,14 @@ module fv_sched
     members_ok = 1'b1;
     lanes_ok   = 1'b1;
     for (int k = 0; k < LANES; k++) begin
-      if (32'(k) < 32'(u_sched.count_q)) begin
-        members_ok &= 32'(u_sched.member_q[k]) < N_MEMS && u_sched.same_q[u_sched.member_q[k]];
+      if (32'(k) < 32'(u_sched.u_form.count_q)) begin
+        members_ok &= 32'(u_sched.u_form.member_q[k]) < N_MEMS && u_sched.u_form.same_q[u_sched.u_form.member_q[k]];
         for (int j = 0; j < k; j++) begin
-          members_ok &= u_sched.member_q[j] != u_sched.member_q[k];
+          members_ok &= u_sched.u_form.member_q[j] != u_sched.u_form.member_q[k];
         end
       end
       if (u_sched.lane_valid_q[k]) begin
-        lanes_ok &= 32'(u_sched.lane_mem_q[k]) < N_MEMS && u_sched.same_q[u_sched.lane_mem_q[k]];
+        lanes_ok &= 32'(u_sched.lane_mem_q[k]) < N_MEMS && u_sched.u_form.same_q[u_sched.lane_mem_q[k]];
         for (int j = 0; j < k; j++) begin
           lanes_ok &= !u_sched.lane_valid_q[j] || u_sched.lane_mem_q[j] != u_sched.lane_mem_q[k];
         end
@@ -456,9 +456,9 @@ module fv_sched
   always_comb begin
     if (rst_n && !init_q) begin
       h_running : assert (u_sched.running_q == outstanding_q);
-      h_release_part : assert (u_sched.release_sum == releasing_sum[0]);
-      h_release : assert (u_sched.release_q == releasing_sum[1]);
-      h_release_pending : assert (u_sched.release_stage_q == releasing_any);
+      h_release_part : assert (u_sched.u_power.release_sum == releasing_sum[0]);
+      h_release : assert (u_sched.u_power.release_q == releasing_sum[1]);
+      h_release_pending : assert (u_sched.u_power.release_stage_q == releasing_any);
       h_weights : assert (!forming || weights_ok);
       h_budget : assert (!u_sched.busy_q || u_sched.budget_q == sched_bus.budget);
       h_state_busy : assert (u_sched.busy_q == (sched_state != ST_IDLE) && sched_state <= ST_ABORT);
@@ -471,16 +471,16 @@ module fv_sched
       h_best_fits : assert (sched_state < 5'd5 || sched_state > ST_LAUNCH || best_fits);
       h_fit_size :
       assert (sched_state <= 5'd8 || sched_state > ST_LAUNCH ||
-                           32'(type_table[u_sched.best_type].weight) * 32'(u_sched.fit_size_q) <= 32'(headroom));
+                           32'(type_table[u_sched.best_type].weight) * 32'(u_sched.u_form.fit_size_q) <= 32'(headroom));
       h_first_taken :
       assert (sched_state <= ST_FORM_SAME || sched_state > ST_LAUNCH || u_sched.best_skip ||
-                              (u_sched.same_q[u_sched.best_first] && 32'(u_sched.best_first) < N_MEMS &&
-                               (sched_state <= ST_FORM_COUNT || u_sched.count_q != '0)));
+                              (u_sched.u_form.same_q[u_sched.best_first] && 32'(u_sched.best_first) < N_MEMS &&
+                               (sched_state <= ST_FORM_COUNT || u_sched.u_form.count_q != '0)));
       h_group_size :
       assert (sched_state != ST_LAUNCH || u_sched.best_skip ||
-                             u_sched.group_size_q <= u_sched.fit_size_q || u_sched.group_size_q == 3'd1);
-      h_same : assert (!forming || (u_sched.same_q & ~(best_pending & best_typed)) == '0);
-      h_count : assert (sched_state <= ST_FORM_COUNT || !forming || 32'(u_sched.count_q) <= 32'(N_MEMS));
+                             u_sched.group_size_q <= u_sched.u_form.fit_size_q || u_sched.group_size_q == 3'd1);
+      h_same : assert (!forming || (u_sched.u_form.same_q & ~(best_pending & best_typed)) == '0);
+      h_count : assert (sched_state <= ST_FORM_COUNT || !forming || 32'(u_sched.u_form.count_q) <= 32'(N_MEMS));
       h_members : assert (!members_ready || members_ok);
       h_lanes : assert (sched_state != ST_LAUNCH || u_sched.best_skip || lanes_ok);
     end
