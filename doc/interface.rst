@@ -3507,13 +3507,36 @@ does not clear the log.
      - Words not stored because another cluster's word arrived in the same
        cycle, since the last clear
 
-A read of DIAG_DATA for an entry at or above DIAG_COUNT returns zero. The
-count is compared once, in the cycle tj_diag takes the request, so an entry
-stored while the read waits reads as zero. A stored entry does not change
-until the next clear. A write to a read-only diagnosis register or to an
-unlisted address from 0x0500 to 0x05FC gets PSLVERR with no ERROR code.
-tj_diag answers a request in the cycle after it, and a DIAG_DATA read of a
-stored entry in the third cycle after it, or the fourth when a word is being
-stored in the same RAM bank.
-In a build without the log every diagnosis register reads zero, writes get
-PSLVERR and ERR_NOT_BUILT, and CTRL.DIAG reads zero.
+A write to a read-only diagnosis register or to an unlisted address from
+0x0500 to 0x05FC gets PSLVERR with no ERROR code. In a build without the log
+every diagnosis register reads zero, writes get PSLVERR and ERR_NOT_BUILT,
+and CTRL.DIAG reads zero.
+
+Reads during capture
+~~~~~~~~~~~~~~~~~~~~
+
+Software may read the log while words are still arriving, and a read never
+holds up capture. A word is handled in the cycle after it reaches tj_diag.
+It is either written into the log RAM whole, in that one cycle, or counted
+as an overflow or a collision, and DIAG_COUNT, DIAG_OVERFLOW or DIAG_COLLIDE
+includes it from the next cycle. tj_diag takes a register request in one cycle, which is the third
+cycle of the APB access phase when no TAP access is being served. A read is
+ordered before a word handled in that same cycle, so it sees exactly the
+words that reached tj_diag at least two cycles earlier:
+
+- DIAG_COUNT, DIAG_OVERFLOW and DIAG_COLLIDE return their values from before
+  the word of that cycle.
+- DIAG_DATA compares DIAG_INDEX with DIAG_COUNT once, in that cycle. An entry
+  at or above the count returns zero with no error, and this includes an
+  entry stored in that cycle or while the read waits.
+- A stored entry does not change until the next clear, so a read never
+  returns part of an entry, and the six words of one entry read by six
+  accesses always belong together, whatever is stored between them. A clear
+  between those accesses is the exception. The later ones then read zero, or
+  the entry stored at the same index after the clear.
+
+tj_diag answers a request in the cycle after it. A DIAG_DATA read of a stored
+entry is answered in the third cycle after the request, or in the fourth when
+a word is stored in the same RAM bank in the cycle after the request.
+Entries alternate between two banks, so capture delays a read by one cycle
+at most.
