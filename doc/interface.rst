@@ -3115,9 +3115,6 @@ A pass runs as follows:
    collar sets the committed flags of its enabled spares. A refused
    LCH_COMMIT records ERR_LINK.
 
-The pulse timer and the whole sequence run on clk, so a TAP reset during a
-pulse does not shorten it.
-
 Read-out
 ^^^^^^^^
 
@@ -3234,11 +3231,6 @@ Check or count changed (step 5)     1      0        ERR_CHAIN     pass    no
 Link down in step 5                 1      0        ERR_LINK      pass    no
 LCH_COMMIT refused                  1      0        ERR_LINK      pass    partly
 =================================== ====== ======== ============= ======= ========
-
-A clk reset stops a pass at once and ends a pulse in progress. What was
-programmed stays in the array. The walk steps over a cut-off pass by its
-header count, and the pass is invalid unless the CRC over what was written
-happens to equal the CRC bits already there.
 
 A loader read strobes fuse_rd in the cycle after its request and is
 answered in the fifth cycle after the strobe, in the cycle its busy flag
@@ -3506,6 +3498,95 @@ is low.
 Locks: the type table, the program, the sections and the budget are locked
 from the start of a program pass or boot until it ends, and FUSE_PULSE is
 locked while a run, a boot or a pass is busy.
+
+Requests that meet the fuse store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass and a boot load never overlap. PROGRAM is refused while the loader
+is busy, and the loader starts only when a reset ends, which has already
+stopped any pass. The meetings of a pass with START, CTRL.RELEASE, chain
+accesses and locked registers are given in `Requests that meet`_. The
+fuse-specific cases are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - PROGRAM during a run, a boot load or a pass, or with a chain opened
+       over APB or REGACC open
+     - Refused with ERR_BUSY as in `Program pass`_. The test is made in
+       the cycle the controller takes the write, so a PROGRAM that overlaps
+       the end of a run or boot is either taken or refused. The loader is
+       busy from the first cycle after rst_n rises, so a PROGRAM in the
+       first access after a reset is refused.
+   * - Loader read and a read or pulse of a pass
+     - Never together. A loader read waits while a pass is busy, and
+       fuse_rd and fuse_pgm are never high in the same cycle.
+   * - Chain read-out of a pass and a boot load
+     - Cannot meet. The chain ports belong to the pass while it is busy and
+       to the loader while it is busy.
+   * - FUSE_PULSE written while a pass is busy, a pulse in progress included
+     - PSLVERR without an error code, no effect. Every pulse of a pass has
+       the width FUSE_PULSE held when PROGRAM was taken.
+   * - FUSE_CTRL written with [0] clear during a pass
+     - No effect and no error
+   * - Write to FUSE_STATUS, FUSE_ERR_ADDR, FUSE_ERR_COUNT, BOOT_STATUS or
+       BOOT_CHAIN_ERR
+     - PSLVERR without an error code, at any time
+   * - Fuse or boot register read during a pass or a boot
+     - Served with its 4 wait states and never held up by a pulse or a
+       fuse read. It returns the fields as they stand (FUSE_STATUS.busy
+       reads 1 and the walk, count and error fields fill as the pass goes).
+   * - ABORT during a pass
+     - No effect, because no run is busy
+
+A reset of one domain during a pass has the outcome below. Only a reset of
+the hub, alone or with the rest, ends a pulse early, because the pulse timer
+counts clk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Reset
+     - Outcome for the pass
+   * - clk reset
+     - The pass stops at once, fuse_pgm falls and the fuse registers return
+       to their reset values. What was programmed stays in the array. The
+       walk steps over the cut-off pass by its header count, and the pass
+       is invalid unless the CRC over what was written happens to equal
+       the CRC bits already there.
+   * - Hub reset alone
+     - As for a clk reset. The link start closes the chain that the
+       read-out had open, without update, and the loader then reloads every
+       chain from the array, so the collars lose the new spares of the
+       cut-off pass.
+   * - Cluster reset alone
+     - The link goes down as in `Cluster reset alone`_, and the cluster's
+       repair state is cleared. A reset that begins before the end of the
+       count read-out refuses the pass with ERR_LINK, and nothing is blown,
+       unless the reset has ended and the link is ready again when the
+       read-out sends LCH_OPEN_NEW. The pass then goes on, and the cluster
+       gives no record. A reset that begins later, up to the cluster's
+       answer to the LCH_CLOSE of the second read-out, has the complement
+       of the CRC programmed with ERR_LINK. If the link is ready again
+       when the second read-out opens, the complement is programmed with
+       ERR_CHAIN instead when the cluster had records among the n counted,
+       and the pass is programmed valid when it had none. FUSE_STATUS shows
+       these outcomes as `Results`_ gives them. A reset after that answer
+       leaves the pass valid, and LCH_COMMIT to the cluster is refused with
+       ERR_LINK while its link is down. A reset that begins while a
+       read-out's LCH_CLOSE commands are answered can give the outcome on
+       either side.
+   * - Link pipe reset
+     - Only with the hub or the cluster (see `Link pipe reset`_). The
+       outcome is that of the reset it goes with.
+   * - TAP reset (trst_n or Test-Logic-Reset)
+     - No effect on the pass, and a pulse in progress keeps its width. A
+       PROGRAM write over REGACC that was already handed to the clk domain
+       is carried out, and its answer is dropped (see `TAP reset`_).
 
 
 Diagnosis log
