@@ -470,11 +470,10 @@ Weaknesses found by reasoning
 - **Gaps between phases.** The number of idle cycles between sections and
   phases on a cluster's cmd_o is not specified, so only the sequence within
   a section is checked cycle by cycle.
-- **PROGRAM with an APB chain open.** START is refused while a chain opened
-  over APB is open, but a PROGRAM write is taken and the pass closes that
-  load without update. Software that interleaves the two loses its load.
-  CHAIN_CTRL.open and the ERR_CHAIN of the later UPDATE show it, and
-  meet_program_open checks both.
+- **PROGRAM with an APB chain open.** PROGRAM is now refused with ERR_BUSY
+  while a chain opened over APB or REGACC is open, like START, where the
+  earlier specification let the pass close that load without update.
+  meet_program_open checks that the load stays open and its UPDATE works.
 - **Chain flops outside the collars.** The length check relies on every
   chain flop being a shadow flop that MG_CLEAR_SHADOW clears. Flops added in
   the chain wiring at integration (retiming flops, for example) keep their
@@ -486,12 +485,4 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-- **diag_live.** The test reads the newest log entry over APB while the
-  log fills, and clears the log once DIAG_COUNT reaches 60 to 140. It asks
-  for more than ten such reads. With seeds 213 (no stages) and 214 (four
-  stages) it gets five in both. Each pass of its loop reads DIAG_COUNT and
-  a whole entry over APB, and the log fills fast enough that DIAG_COUNT
-  passes the threshold after five passes. The entries read during the run,
-  the cut made by the clear and the log afterwards all match the model, so
-  this is the test's own demand on its polling rate. Both entries are
-  listed in ``known_failures.list``.
+No test is listed in ``known_failures.list``.
