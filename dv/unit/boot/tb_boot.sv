@@ -25,10 +25,48 @@ module tb_boot;
     return map;
   endfunction
 
+  // Every cluster holds each type twice, in its own shuffled order.
+  function automatic logic [MAP_W-1:0] shuffled_map(int unsigned salt);
+    logic [MAP_W-1:0] map;
+    int unsigned state;
+    map   = '0;
+    state = salt;
+    for (int c = 0; c < MAX_CLUSTERS; c++) begin
+      logic [MAX_MEMS*TYPE_W-1:0] order;
+      for (int m = 0; m < MAX_MEMS; m++) order[m*TYPE_W+:TYPE_W] = TYPE_W'(m % TYPES);
+      for (int m = MAX_MEMS - 1; m > 0; m--) begin
+        int pick;
+        logic [TYPE_W-1:0] held;
+        state = state * 32'd1103515245 + 32'd12345;
+        pick = int'((state >> 16) % (m + 1));
+        held = order[m*TYPE_W+:TYPE_W];
+        order[m*TYPE_W+:TYPE_W] = order[pick*TYPE_W+:TYPE_W];
+        order[pick*TYPE_W+:TYPE_W] = held;
+      end
+      map[c*MAX_MEMS*TYPE_W+:MAX_MEMS*TYPE_W] = order;
+    end
+    return map;
+  endfunction
+
+  // Type 0 in all of cluster 0 and in two neighbouring memories of every
+  // other cluster, type 1 elsewhere.
+  function automatic logic [MAP_W-1:0] lopsided_map();
+    logic [MAP_W-1:0] map;
+    map = '0;
+    for (int c = 1; c < MAX_CLUSTERS; c++) begin
+      int wide = (c * 7) % (MAX_MEMS - 1);
+      for (int m = 0; m < MAX_MEMS; m++)
+      if (m != wide && m != wide + 1) map[(c*MAX_MEMS+m)*TYPE_W+:TYPE_W] = TYPE_W'(1);
+    end
+    return map;
+  endfunction
+
+  localparam int BENCHES = 6;
+
   logic clk;
-  bit   finished[4];
-  int   errors  [4];
-  int   checks  [4];
+  bit   finished[BENCHES];
+  int   errors  [BENCHES];
+  int   checks  [BENCHES];
 
   tb_boot_bench #(
       .LABEL     ("small"),
@@ -78,6 +116,30 @@ module tb_boot;
       .checks  (checks[3])
   );
 
+  tb_boot_bench #(
+      .LABEL     ("shuffled"),
+      .N_CLUSTERS(MAX_CLUSTERS),
+      .N_MEMS    (MAX_MEMS),
+      .TYPE_MAP  (shuffled_map(7))
+  ) bench_shuffled (
+      .clk     (clk),
+      .finished(finished[4]),
+      .errors  (errors[4]),
+      .checks  (checks[4])
+  );
+
+  tb_boot_bench #(
+      .LABEL     ("lopsided"),
+      .N_CLUSTERS(MAX_CLUSTERS),
+      .N_MEMS    (MAX_MEMS),
+      .TYPE_MAP  (lopsided_map())
+  ) bench_lopsided (
+      .clk     (clk),
+      .finished(finished[5]),
+      .errors  (errors[5]),
+      .checks  (checks[5])
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -93,7 +155,7 @@ module tb_boot;
     void'($urandom(seed));
     fork
       begin
-        wait (finished[0] && finished[1] && finished[2] && finished[3]);
+        wait (finished.and() == 1'b1);
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -108,9 +170,14 @@ module tb_boot;
       $display("TEST PASSED: %s", name);
       $finish;
     end else begin
-      $display(
-          "TEST FAILED: %s (%s)", name,
-          total_errors == 0 ? "no checks ran" : bench_small.first_error != "" ? bench_small.first_error : bench_tiny.first_error != "" ? bench_tiny.first_error : bench_full.first_error != "" ? bench_full.first_error : bench_mixed.first_error);
+      string first;
+      first = total_errors == 0 ? "no checks ran" : bench_small.first_error;
+      if (first == "") first = bench_tiny.first_error;
+      if (first == "") first = bench_full.first_error;
+      if (first == "") first = bench_mixed.first_error;
+      if (first == "") first = bench_shuffled.first_error;
+      if (first == "") first = bench_lopsided.first_error;
+      $display("TEST FAILED: %s (%s)", name, first);
       $fatal(1, "failed");
     end
   end

@@ -163,14 +163,13 @@ module tb_boot_bench
   int now;
   int releases[N_CLUSTERS];
   int expected_len[N_CLUSTERS];
-  int slot_end[N_CLUSTERS][MAX_MEMS];  // shift count at the end of each slot, marker included
-
-  // Slot of a cluster's next shift, from its own segment lengths.
-  function automatic int slot_at(int c, int count);
-    int slot = count < MARKER_W ? -1 : 0;
-    while (slot >= 0 && slot < N_MEMS - 1 && count >= slot_end[c][slot]) slot++;
-    return slot;
-  endfunction
+  int seg_start[N_CLUSTERS][MAX_MEMS];  // chain position of each collar's bit 0
+  int stuck_mem[N_CLUSTERS];  // collar whose shift enable is stuck, -1 none
+  bit stuck_value[N_CLUSTERS];
+  int first_at[N_CLUSTERS];  // cycle of the first shift of the first load, -1 none
+  bit first_paced[N_CLUSTERS];  // the first OPEN was LCH_OPEN_PACED
+  int release_at[N_CLUSTERS];  // cycles from reset release to DN_RELEASE, -1 none
+  int since_reset;
 
   function automatic void cluster_reset(int c);
     chain_q[c].delete();
@@ -180,7 +179,28 @@ module tb_boot_bench
     marker_ok[c] = 0;
   endfunction
 
-  int lockstep_slot;
+  function automatic void chain_clear(int c);
+    foreach (chain_q[c][k]) chain_q[c][k] = 1'b0;
+  endfunction
+
+  // One cycle of a chain with a stuck collar. Every other collar shifts on
+  // the hub's shift, the stuck one on its stuck value, each taking the old
+  // bit 0 of the collar before it. Collar 0 takes 0 in idle cycles.
+  function automatic bit stuck_step(int c, bit shift_now, bit data);
+    bit out = chain_q[c][0];
+    bit old_bits[$] = chain_q[c];
+    for (int m = 0; m < N_MEMS; m++) begin
+      int start = seg_start[c][m];
+      int length = layout.seg_len(c, m);
+      bit enable = m == stuck_mem[c] ? stuck_value[c] : shift_now;
+      bit feed = m == 0 ? (shift_now ? data : 1'b0) : old_bits[seg_start[c][m-1]];
+      if (enable) begin
+        for (int k = 0; k < length - 1; k++) chain_q[c][start+k] = old_bits[start+k+1];
+        chain_q[c][start+length-1] = feed;
+      end
+    end
+    return out;
+  endfunction
 
   always @(posedge clk) begin
     cmd_ack <= '0;
@@ -196,32 +216,26 @@ module tb_boot_bench
         chain_open[c] = 1'b0;
       end
     end else begin
-      // Lockstep: every cluster that shifts in a cycle is in the same slot.
-      lockstep_slot = -2;
-      for (int c = 0; c < clusters; c++) begin
-        if (shift[c] && link_ready[c] && chain_open[c] && !lost[c]) begin
-          int slot = slot_at(c, shifts[c]);
-          if (lockstep_slot == -2) lockstep_slot = slot;
-          else if (slot != lockstep_slot)
-            fail($sformatf(
-                 "cluster %0d shifts slot %0d while another shifts slot %0d", c, slot, lockstep_slot
-                 ));
-        end
-      end
-
       for (int c = 0; c < clusters; c++) begin
         bit losing;
         losing = !lost[c] && lose_at[c] >= 0 && shifts[c] == lose_at[c] && chain_open[c];
 
         // chain bits
+        if (stuck_mem[c] >= 0 && !(shift[c] && link_ready[c] && !losing))
+          void'(stuck_step(c, 1'b0, 1'b0));
         if (shift[c] && link_ready[c] && !losing) begin
           bit out;
           if (!chain_open[c]) fail($sformatf("cluster %0d: shift with no chain open", c));
           if (cmd_busy[c]) fail($sformatf("cluster %0d: shift with a command outstanding", c));
           if ($isunknown(shift_data[c])) fail($sformatf("cluster %0d: unknown shift data", c));
-          out = chain_q[c].pop_front();
+          if (stuck_mem[c] >= 0) begin
+            out = stuck_step(c, 1'b1, shift_data[c]);
+          end else begin
+            out = chain_q[c].pop_front();
+            chain_q[c].push_back(shift_data[c]);
+          end
           if (broken[c]) out = 1'b0;
-          chain_q[c].push_back(shift_data[c]);
+          if (opens[c] == 1 && shifts[c] == 0) first_at[c] = now;
           last_out[c] = {out, last_out[c][15:1]};
           if (paced[c] && shifts[c] != 0 && shifts[c] < open_len[c] + MARKER_W && now - last_shift_at[c] != 2)
             pace_ok[c] = 1'b0;
@@ -274,11 +288,14 @@ module tb_boot_bench
           if (!link_ready[c]) begin
             cmd_refused[c] <= 1'b1;
           end else if (cmd_q[c] inside {LCH_OPEN, LCH_OPEN_PACED}) begin
+            chain_clear(c);
             chain_open[c] = 1'b1;
             shifts[c] = 0;
             paced[c] = cmd_q[c] == LCH_OPEN_PACED;
+            if (opens[c] == 1) first_paced[c] = paced[c];
             pace_ok[c] = 1'b1;
-            check_ok[c] = paced[c] || (!broken[c] && phys_len[c] == open_len[c]);
+            check_ok[c] = paced[c] ||
+                (!broken[c] && stuck_mem[c] < 0 && phys_len[c] == open_len[c]);
             cmd_marker_ok[c] <= check_ok[c];
           end else if (!chain_open[c]) begin
             cmd_refused[c] <= 1'b1;
@@ -289,7 +306,7 @@ module tb_boot_bench
               cmd_marker_ok[c] <= 1'b1;
               marker_ok[c] = 1'b1;
               updated[c]   = 1'b1;
-            end else if (!broken[c] && phys_len[c] == expected_len[c]) begin
+            end else if (!broken[c] && stuck_mem[c] < 0 && phys_len[c] == expected_len[c]) begin
               $display("%s cluster %0d: %0d shifts for length %0d, last 16 out 0x%04h, pace %0s", LABEL,
                        c, shifts[c], open_len[c], last_out[c], pace_ok[c] ? "kept" : "broken");
             end
@@ -299,7 +316,10 @@ module tb_boot_bench
         end
 
 
-        if (release_req[c]) releases[c]++;
+        if (release_req[c]) begin
+          releases[c]++;
+          if (release_at[c] < 0) release_at[c] = since_reset;
+        end
       end
     end
   end
@@ -308,7 +328,6 @@ module tb_boot_bench
   int crc_errors;
   int chain_errors;
   int other_errors;
-  int since_reset;
   int first_shift;
   int last_shift;
 
@@ -348,9 +367,11 @@ module tb_boot_bench
   int boot_cycles;
   int reset_at;  // cycle after reset release for a mid-boot reset, -1 never
   int reset_len;
+  bit reset_in_shift;  // the mid-boot reset came after the first shift
   int runs;
   int worst_cycles;
   int records_total;
+  bit spares_only;  // random records name only spares that exist
 
   function automatic boot_record_t random_record();
     boot_record_t r;
@@ -361,9 +382,9 @@ module tb_boot_bench
         r.cluster, r.mem
     ) + layout.spare_cols(
         r.cluster, r.mem
-    ) == 0 && $urandom_range(
+    ) == 0 && (spares_only || $urandom_range(
         0, 9
-    ) != 0);
+    ) != 0));
     r.col = layout.spare_cols(r.cluster, r.mem) != 0 &&
         (layout.spare_rows(r.cluster, r.mem) == 0 || $urandom_range(0, 2) == 0);
     r.spare = r.col ? $urandom_range(0, layout.spare_cols(r.cluster, r.mem) - 1) : $urandom_range(
@@ -418,7 +439,7 @@ module tb_boot_bench
       taken[name] = 1'b1;
       plan.records.push_back(r);
     end
-    sort_records(plan.records, N_MEMS);
+    plan.records = sorted_records(plan.records, layout);
     if (bad) plan.flip = $urandom_range(0, fuse_image::pass_bits(plan.records.size()) - 1);
     plans.push_back(plan);
   endfunction
@@ -472,16 +493,21 @@ module tb_boot_bench
     int limit;
     foreach (type_table[t]) type_table[t] = layout.types[t];
     for (int c = 0; c < clusters; c++) begin
-      int total = MARKER_W;
-      for (int slot = 0; slot < N_MEMS; slot++) begin
-        total += layout.seg_len(c, N_MEMS - 1 - slot);
-        slot_end[c][slot] = total;
+      int total = 0;
+      for (int m = N_MEMS - 1; m >= 0; m--) begin
+        seg_start[c][m] = total;
+        total += layout.seg_len(c, m);
       end
       expected_len[c] = layout.chain_len(c);
       if (phys_len[c] == 0) phys_len[c] = expected_len[c];
+      if (stuck_mem[c] >= 0 && phys_len[c] != expected_len[c])
+        fail($sformatf("cluster %0d: a stuck enable needs the chain at its own length", c));
       lost[c] = 1'b0;
       releases[c] = 0;
+      release_at[c] = -1;
       opens[c] = 0;
+      first_at[c] = -1;
+      first_paced[c] = 1'b0;
       cluster_reset(c);
     end
     crc_errors   = 0;
@@ -497,6 +523,7 @@ module tb_boot_bench
     // their chains, closed without update.
     if (reset_at >= 0) begin
       repeat (reset_at) @(negedge clk);
+      reset_in_shift = first_shift >= 0 && !done;
       rst_n = 1'b0;
       repeat (reset_len) @(negedge clk);
       crc_errors   = 0;
@@ -504,8 +531,12 @@ module tb_boot_bench
       other_errors = 0;
       for (int c = 0; c < clusters; c++) begin
         releases[c]  = 0;
+        release_at[c] = -1;
         updated[c]   = 1'b0;
         marker_ok[c] = 1'b0;
+        opens[c] = 0;
+        first_at[c] = -1;
+        first_paced[c] = 1'b0;
       end
       rst_n = 1'b1;
     end
@@ -543,6 +574,21 @@ module tb_boot_bench
           "%0d ERR_FUSE_CRC for %0d bad passes", crc_errors, expect_bad));
     check((chain_errors != 0) == (expect_fail != '0), $sformatf("%0d ERR_CHAIN", chain_errors));
     check(other_errors == 0, "unexpected error code");
+
+    // First load: every chain opened paced and started in one cycle
+    begin
+      int start = -1;
+      for (int c = 0; c < clusters; c++) begin
+        if (opens[c] == 0) continue;
+        check(first_paced[c], $sformatf("cluster %0d: first OPEN not LCH_OPEN_PACED", c));
+        if (first_at[c] < 0) continue;
+        if (start < 0) start = first_at[c];
+        check(first_at[c] == start, $sformatf(
+              "cluster %0d: first shift in cycle %0d, another chain's in cycle %0d", c,
+              first_at[c], start));
+      end
+    end
+
     for (int c = 0; c < clusters; c++) begin
       if (expect_fail[c]) begin
         check(!updated[c], $sformatf("cluster %0d updated though its chain is faulty", c));
@@ -574,6 +620,8 @@ module tb_boot_bench
       broken[c] = 1'b0;
       lose_at[c] = -1;
       lose_for[c] = 0;
+      stuck_mem[c] = -1;
+      stuck_value[c] = 1'b0;
     end
   endfunction
 
@@ -587,6 +635,8 @@ module tb_boot_bench
       broken[c] = 1'b0;
       lose_at[c] = -1;
       lose_for[c] = 0;
+      stuck_mem[c] = -1;
+      stuck_value[c] = 1'b0;
     end
   endfunction
 
@@ -644,7 +694,7 @@ module tb_boot_bench
     fuse_latency   = 4;
     fuse_stall_pct = 0;
     random_plan(25, 1'b0);
-    reset_at  = $urandom_range(0, 60 + 5 * 128 + layout.shift_cycles());
+    reset_at  = $urandom_range(0, 60 + 5 * 128 + 2 * layout.shift_cycles());
     reset_len = $urandom_range(1, 10);
   endfunction
 
@@ -673,7 +723,7 @@ module tb_boot_bench
           plan.records.push_back('{cluster: c, mem: m, col: 1, spare: j,
                                  addr: $urandom_range(0, 143)});
         end
-        sort_records(plan.records, N_MEMS);
+        plan.records = sorted_records(plan.records, layout);
         while (fuse_image::pass_bits(
             plan.records.size()
         ) > FUSE_BITS / 2)
@@ -702,9 +752,8 @@ module tb_boot_bench
     foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
   endfunction
 
-  // Every slot as long in every cluster, so every chain is opened paced. A
-  // slow fuse array makes slots wait, so paced loads fail and are loaded
-  // again after a length check, and a faulty chain fails both loads.
+  // A slow fuse array makes chains lose their pace, so their loads fail and
+  // are loaded again after a length check. A faulty chain is never updated.
   function automatic void setup_paced(int n);
     layout.widest_types();
     random_links();
@@ -760,7 +809,7 @@ module tb_boot_bench
         taken[name] = 1'b1;
         plan.records.push_back(r);
       end
-      sort_records(plan.records, N_MEMS);
+      plan.records = sorted_records(plan.records, layout);
       plans.push_back(plan);
     end
   endfunction
@@ -777,9 +826,317 @@ module tb_boot_bench
     for (int p = 0; p < MAX_PASSES; p++) plan_pass(35, 1'b0, 1'b0, 1'b1);
   endfunction
 
+  // BUDGET LAYOUTS
+  // 150 records in four passes, two link stages each way, fuse data four
+  // cycles after the strobe.
+  function automatic void budget_links();
+    default_links(2);
+    fuse_latency = 4;
+    fuse_stall_pct = 0;
+    reset_at = -1;
+    plans.delete();
+    overlong = 1'b0;
+  endfunction
+
+  function automatic boot_record_t spare_of(int c, int m, bit col, int spare);
+    boot_record_t r;
+    r.cluster = c;
+    r.mem = m;
+    r.col = col;
+    r.spare = spare;
+    r.addr = col ? $urandom_range(0, 143) : $urandom_range(0, (1 << layout.row_bits(c, m)) - 1);
+    return r;
+  endfunction
+
+  function automatic void add_spares(ref boot_record_t pool[$], input int c, input int m);
+    for (int i = 0; i < layout.spare_rows(c, m); i++) pool.push_back(spare_of(c, m, 1'b0, i));
+    for (int j = 0; j < layout.spare_cols(c, m); j++) pool.push_back(spare_of(c, m, 1'b1, j));
+  endfunction
+
+  // Deals the records over four passes in turn, each pass in record order.
+  function automatic void deal_passes(boot_record_t records[$]);
+    pass_plan_t deal[MAX_PASSES];
+    foreach (deal[p]) deal[p].flip = -1;
+    foreach (records[k]) deal[k%MAX_PASSES].records.push_back(records[k]);
+    foreach (deal[p]) begin
+      deal[p].records = sorted_records(deal[p].records, layout);
+      if (deal[p].records.size() != 0) plans.push_back(deal[p]);
+    end
+  endfunction
+
+  function automatic void pick_clusters(ref int chosen[$], input int count);
+    int all[$];
+    for (int c = 0; c < clusters; c++) all.push_back(c);
+    all.shuffle();
+    chosen.delete();
+    for (int k = 0; k < count; k++) chosen.push_back(all[k]);
+  endfunction
+
+  // Every type at random places, with two types without spares and two with
+  // segments under 16 bits.
+  function automatic void setup_types();
+    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
+    layout.random_types();
+    layout.types[0].spare_rows = 3'd0;
+    layout.types[0].spare_cols = 2'd0;
+    layout.types[1].spare_rows = 3'd0;
+    layout.types[1].spare_cols = 2'd0;
+    layout.types[2].spare_rows = 3'd1;
+    layout.types[2].spare_cols = 2'd0;
+    layout.types[3].spare_rows = 3'd0;
+    layout.types[3].spare_cols = 2'd1;
+    budget_links();
+    foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
+  endfunction
+
+  // Cluster 0 of 32 widest memories, the others with two of them among pads.
+  // Records go into both kinds of chain.
+  function automatic void setup_one_long();
+    boot_record_t long_pool[$];
+    boot_record_t short_pool[$];
+    boot_record_t records[$];
+    layout.widest_types();
+    layout.types[1].spare_rows = 3'd0;
+    layout.types[1].spare_cols = 2'd0;
+    budget_links();
+    for (int m = 0; m < N_MEMS; m++) add_spares(long_pool, 0, m);
+    for (int c = 1; c < clusters; c++) for (int m = 0; m < N_MEMS; m++) add_spares(short_pool, c, m);
+    long_pool.shuffle();
+    short_pool.shuffle();
+    for (int k = 0; k < 60; k++) records.push_back(long_pool[k]);
+    for (int k = 0; k < 90; k++) records.push_back(short_pool[k]);
+    records.shuffle();
+    deal_passes(records);
+  endfunction
+
+  // 25 clusters with spare row 0 of slot 0 and the other five spares of slot 1
+  function automatic void setup_sparse_first();
+    int chosen[$];
+    boot_record_t records[$];
+    layout.widest_types();
+    budget_links();
+    pick_clusters(chosen, 25);
+    foreach (chosen[k]) begin
+      boot_record_t slot1[$];
+      records.push_back(spare_of(chosen[k], N_MEMS - 1, 1'b0, 0));
+      add_spares(slot1, chosen[k], N_MEMS - 2);
+      void'(slot1.pop_front());
+      foreach (slot1[i]) records.push_back(slot1[i]);
+    end
+    deal_passes(records);
+  endfunction
+
+  // Every spare of one slot in 25 clusters
+  function automatic void setup_full_slot(int slot);
+    int chosen[$];
+    boot_record_t records[$];
+    layout.widest_types();
+    budget_links();
+    pick_clusters(chosen, 25);
+    foreach (chosen[k]) add_spares(records, chosen[k], N_MEMS - 1 - slot);
+    deal_passes(records);
+  endfunction
+
+  function automatic void setup_one_cluster();
+    boot_record_t pool[$];
+    boot_record_t records[$];
+    int c = $urandom_range(0, clusters - 1);
+    layout.widest_types();
+    budget_links();
+    for (int m = 0; m < N_MEMS; m++) add_spares(pool, c, m);
+    pool.shuffle();
+    for (int k = 0; k < 150; k++) records.push_back(pool[k]);
+    deal_passes(records);
+  endfunction
+
+  // Four passes drawn from 50 spares, so they rewrite each other's spares
+  function automatic void setup_rewrites();
+    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
+    boot_record_t pool[$];
+    bit taken[string];
+    layout.widest_types();
+    budget_links();
+    while (pool.size() < 50) begin
+      boot_record_t r = random_record();
+      string key = $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
+      if (taken.exists(key)) continue;
+      taken[key] = 1'b1;
+      pool.push_back(r);
+    end
+    foreach (per_pass[p]) begin
+      pass_plan_t plan;
+      plan.flip = -1;
+      pool.shuffle();
+      for (int k = 0; k < per_pass[p]; k++)
+      plan.records.push_back(
+          spare_of(pool[k].cluster, pool[k].mem, pool[k].col, pool[k].spare));
+      plan.records = sorted_records(plan.records, layout);
+      plans.push_back(plan);
+    end
+  endfunction
+
+  // 256 words with a mux of 16 and four spare rows, so every field is 5 bits
+  // and records fill the first fields of every chain.
+  function automatic void setup_dense_fields();
+    boot_record_t records[$];
+    type_entry_t e = '0;
+    e.addr_bits = 4'd8;
+    e.col_bits = 3'd4;
+    e.width = 8'd32;
+    e.latency = 2'd1;
+    e.spare_rows = 3'd4;
+    e.spare_cols = 2'd0;
+    e.weight = 8'd1;
+    foreach (layout.types[t]) layout.types[t] = e;
+    budget_links();
+    for (int field = 0; records.size() < 150; field++) begin
+      int order[$];
+      pick_clusters(order, clusters);
+      foreach (order[k])
+      if (records.size() < 150)
+        records.push_back(spare_of(order[k], N_MEMS - 1 - field / 4, 1'b0, field % 4));
+    end
+    deal_passes(records);
+  endfunction
+
+  // Budget layout with one collar's shift enable stuck
+  function automatic void setup_stuck(int n, bit value);
+    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
+    layout.widest_types();
+    budget_links();
+    foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
+    case (n % 4)
+      0: begin
+        victim = 9 % clusters;
+        stuck_mem[victim] = 5 % N_MEMS;
+      end
+      1: begin
+        victim = $urandom_range(0, clusters - 1);
+        stuck_mem[victim] = 0;
+      end
+      2: begin
+        victim = $urandom_range(0, clusters - 1);
+        stuck_mem[victim] = N_MEMS - 1;
+      end
+      default: begin
+        victim = $urandom_range(0, clusters - 1);
+        stuck_mem[victim] = $urandom_range(0, N_MEMS - 1);
+      end
+    endcase
+    stuck_value[victim] = value;
+  endfunction
+
+  // Even cases boot once, and odd ones boot the same image with a reset
+  // inside the shift window of the boot before.
+  bit saved_chain[N_CLUSTERS][$];
+  int window_first;
+  int window_last;
+
+  function automatic void setup_budget_reset(int n);
+    if (n % 2 == 0) begin
+      setup_budget();
+      return;
+    end
+    reset_at  = $urandom_range(window_first + 10, window_last - 10);
+    reset_len = $urandom_range(1, 10);
+  endfunction
+
+  // Confirms that a budget case built the layout and records it names.
+  function automatic void check_layout(string name);
+    int in_slot[MAX_MEMS];
+    int rewrites = 0;
+    int widest_offset = 0;
+    bit cluster_seen[MAX_CLUSTERS];
+    bit named[string];
+    foreach (in_slot[s]) in_slot[s] = 0;
+    foreach (cluster_seen[c]) cluster_seen[c] = 1'b0;
+    foreach (plans[p]) begin
+      bit in_pass[string];
+      foreach (plans[p].records[k]) begin
+        boot_record_t r = plans[p].records[k];
+        string key = $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
+        in_slot[N_MEMS-1-r.mem]++;
+        cluster_seen[r.cluster] = 1'b1;
+        if (named.exists(key) && !in_pass.exists(key)) rewrites++;
+        in_pass[key] = 1'b1;
+        if (layout.field_offset(r.cluster, r.mem, r.col, r.spare) > widest_offset)
+          widest_offset = layout.field_offset(r.cluster, r.mem, r.col, r.spare);
+      end
+      foreach (in_pass[key]) named[key] = 1'b1;
+    end
+
+    case (name)
+      "budget_types": begin
+        int no_spares = 0;
+        int short_segments = 0;
+        for (int t = 0; t < TYPES; t++) begin
+          int length = layout.types[t].spare_rows * (1 + layout.types[t].addr_bits -
+                                                     layout.types[t].col_bits) +
+              layout.types[t].spare_cols * 9;
+          if (length == 0) no_spares++;
+          else if (length < 16) short_segments++;
+        end
+        check(no_spares >= 2 && short_segments >= 2, $sformatf(
+              "%0d types without spares and %0d with short segments", no_spares, short_segments));
+        for (int c = 0; c < clusters; c++) begin
+          bit has[TYPES];
+          foreach (has[t]) has[t] = 1'b0;
+          for (int m = 0; m < N_MEMS; m++) has[layout.type_map[c][m]] = 1'b1;
+          check(has.and() == 1'b1, $sformatf("cluster %0d lacks a type", c));
+          for (int other = 0; other < c; other++) begin
+            bit same = 1'b1;
+            for (int m = 0; m < N_MEMS; m++)
+            if (layout.type_map[c][m] != layout.type_map[other][m]) same = 1'b0;
+            check(!same, $sformatf("clusters %0d and %0d have one type order", other, c));
+          end
+        end
+      end
+      "budget_pr1": begin
+        check(layout.chain_len(0) == 2112, $sformatf("cluster 0 chain of %0d bits",
+                                                     layout.chain_len(0)));
+        for (int c = 1; c < clusters; c++)
+        check(layout.chain_len(c) == 162, $sformatf(
+              "cluster %0d chain of %0d bits, expected 162", c, layout.chain_len(c)));
+        check(cluster_seen[0] && cluster_seen.sum() with (int'(item)) > 1,
+              "records not in both kinds of chain");
+      end
+      "budget_pr2": begin
+        int first_rows = 0;
+        foreach (plans[p])
+        foreach (plans[p].records[k])
+        if (plans[p].records[k].mem == N_MEMS - 1 && !plans[p].records[k].col &&
+            plans[p].records[k].spare == 0)
+          first_rows++;
+        check(in_slot[0] == 25 && first_rows == 25 && in_slot[1] == 125, $sformatf(
+              "%0d records in slot 0 (%0d on spare row 0) and %0d in slot 1", in_slot[0],
+              first_rows, in_slot[1]));
+      end
+      "budget_pr3a":
+      check(in_slot[0] == 150, $sformatf("%0d records in slot 0, expected 150", in_slot[0]));
+      "budget_pr3b":
+      check(in_slot[1] == 150, $sformatf("%0d records in slot 1, expected 150", in_slot[1]));
+      "budget_one_cluster":
+      check(cluster_seen.sum() with (int'(item)) == 1, "records in more than one cluster");
+      "budget_four_passes":
+      check(plans.size() == 4 && rewrites >= 20, $sformatf(
+            "%0d passes with %0d rewritten spares", plans.size(), rewrites));
+      "budget_dense_fields": begin
+        for (int c = 0; c < clusters; c++)
+        check(layout.chain_len(c) == 640, $sformatf("cluster %0d chain of %0d bits", c,
+                                                    layout.chain_len(c)));
+        check(widest_offset < 25, $sformatf("a record at offset %0d", widest_offset));
+      end
+      default: ;
+    endcase
+    if (name == "budget_four_passes" || name == "budget_pr3a" || name == "budget_pr3b")
+      $display("%s %s: %0d rewritten spares, records at offsets up to %0d", LABEL, name, rewrites,
+               widest_offset);
+  endfunction
+
   initial begin
     string name;
     int cases;
+    bit budget;
     bit [N_CLUSTERS-1:0] faulty;
     finished = 1'b0;
     errors = 0;
@@ -806,11 +1163,17 @@ module tb_boot_bench
       "small:paced": cases = 12;
       "full:budget": cases = 1;
       "mixed:budget_mixed", "full:budget_crowded": cases = 1;
+      "shuffled:budget_types": cases = 2;
+      "lopsided:budget_pr1", "full:budget_pr2", "full:budget_pr3a", "full:budget_pr3b": cases = 1;
+      "full:budget_one_cluster", "full:budget_four_passes", "full:budget_dense_fields": cases = 1;
+      "full:stuck_enable", "full:stuck_enable_high", "full:budget_reset": cases = 4;
       default: cases = 0;
     endcase
 
+    budget = name.substr(0, 5) == "budget" || name.substr(0, 11) == "stuck_enable";
     for (int n = 0; n < cases; n++) begin
       faulty = '0;
+      spares_only = budget;
       case (name)
         "random": setup_random(n);
         "faults": begin
@@ -822,13 +1185,26 @@ module tb_boot_bench
         "dense":  setup_dense();
         "budget_mixed": setup_mixed();
         "budget_crowded": setup_crowded();
+        "budget_types": setup_types();
+        "budget_pr1": setup_one_long();
+        "budget_pr2": setup_sparse_first();
+        "budget_pr3a": setup_full_slot(0);
+        "budget_pr3b": setup_full_slot(1);
+        "budget_one_cluster": setup_one_cluster();
+        "budget_four_passes": setup_rewrites();
+        "budget_dense_fields": setup_dense_fields();
+        "budget_reset": setup_budget_reset(n);
+        "stuck_enable", "stuck_enable_high": begin
+          setup_stuck(n, name == "stuck_enable_high");
+          faulty[victim] = 1'b1;
+        end
         "paced": begin
           setup_paced(n);
           if (n % 3 == 2) faulty[victim] = 1'b1;
         end
         default:  setup_budget();
       endcase
-      build_expectation();
+      if (name != "budget_reset" || n % 2 == 0) build_expectation();
       run_boot();
       check_boot(faulty);
       if (name == "faults" && n % 4 == 3) check(lost[victim], "cluster reset did not happen");
@@ -855,26 +1231,55 @@ module tb_boot_bench
         foreach (plans[p].records[k]) if (plans[p].records[k].mem == N_MEMS - 2) crowded++;
         check(crowded == 60, $sformatf("%0d records in slot 1, expected 60", crowded));
       end
-      if (name == "budget" || name == "budget_mixed" || name == "budget_crowded") begin
+      check_layout(name);
+      if (name == "stuck_enable" || name == "stuck_enable_high")
+        $display("%s %s: collar %0d of cluster %0d stuck at %0d, BOOT_CHAIN_ERR 0x%08h, %0d OPEN",
+                 LABEL, name, stuck_mem[victim], victim, stuck_value[victim], status[63:32],
+                 opens[victim]);
+      if (name == "budget_reset") begin
+        if (n % 2 == 0) begin
+          window_first = first_shift;
+          window_last  = last_shift;
+          for (int c = 0; c < clusters; c++) saved_chain[c] = chain_q[c];
+        end else begin
+          check(reset_in_shift, $sformatf("reset %0d cycles after release came outside shifting",
+                                          reset_at));
+          for (int c = 0; c < clusters; c++)
+          check(saved_chain[c] == chain_q[c], $sformatf(
+                "cluster %0d chain differs from the boot without reset", c));
+          $display("%s budget_reset: reset %0d cycles after release for %0d cycles, shifts from %0d to %0d before",
+                   LABEL, reset_at, reset_len, window_first, window_last);
+        end
+      end
+      if (budget) begin
+        int slowest = -1;
         check(records_total == 150, $sformatf("%0d records in the budget image", records_total));
         check(boot_cycles <= budget_cycles, $sformatf(
               "repair-done after %0d cycles, budget %0d", boot_cycles, budget_cycles));
+        for (int c = 0; c < clusters; c++) begin
+          if (faulty[c]) continue;
+          check(release_at[c] >= 0 && release_at[c] <= budget_cycles, $sformatf(
+                "cluster %0d released after %0d cycles, budget %0d", c, release_at[c],
+                budget_cycles));
+          if (release_at[c] > slowest) slowest = release_at[c];
+        end
         $display(
-            "%s budget: %0d memories, %0d records in %0d passes, %0d fuse bits, repair-done after %0d cycles",
-            LABEL, N_CLUSTERS * N_MEMS, records_total, plans.size(), image.next_free, boot_cycles);
-        $display("%s budget: %0d fuse reads, %0d shift cycles on every chain", LABEL, fuse_count,
-                 layout.shift_cycles());
+            "%s %s: %0d memories, %0d records in %0d passes, %0d fuse bits, repair-done after %0d cycles",
+            LABEL, name, N_CLUSTERS * N_MEMS, records_total, plans.size(), image.next_free,
+            boot_cycles);
+        $display("%s %s: %0d fuse reads, %0d shifts on the longest chain, last release after %0d cycles",
+                 LABEL, name, fuse_count, layout.shift_cycles(), slowest);
         $display(
-            "%s budget: first shift in cycle %0d, last in cycle %0d (%0d cycles spent in shifting)",
-            LABEL, first_shift, last_shift, last_shift - first_shift + 1);
-        if (name == "budget") begin
-          for (int c = 0; c < clusters; c++)
-          check(opens[c] == 1, $sformatf(
-                "cluster %0d opened %0d times, the paced load was not kept", c, opens[c]));
-        end else begin
+            "%s %s: first shift in cycle %0d, last in cycle %0d (%0d cycles spent in shifting)",
+            LABEL, name, first_shift, last_shift, last_shift - first_shift + 1);
+        if (name == "budget_mixed" || name == "budget_crowded") begin
           int reopened = 0;
           for (int c = 0; c < clusters; c++) if (opens[c] > 1) reopened++;
           $display("%s %s: %0d chains opened more than once", LABEL, name, reopened);
+        end else begin
+          for (int c = 0; c < clusters; c++)
+          check(opens[c] == 1, $sformatf(
+                "cluster %0d opened %0d times, the paced load was not kept", c, opens[c]));
         end
       end
     end

@@ -73,15 +73,20 @@ package tb_boot_pkg;
       return total;
     endfunction
 
+    // Marker and the longest chain, every chain starting in the same cycle
     function int shift_cycles();
-      int total = 16;
-      for (int slot = 0; slot < mems; slot++) begin
-        int longest = 0;
-        for (int c = 0; c < clusters; c++)
-        if (seg_len(c, mems - 1 - slot) > longest) longest = seg_len(c, mems - 1 - slot);
-        total += longest;
-      end
-      return total;
+      int longest = 0;
+      for (int c = 0; c < clusters; c++) if (chain_len(c) > longest) longest = chain_len(c);
+      return MARKER_W + longest;
+    endfunction
+
+    // Stream position of a spare's enable bit in its cluster's chain
+    function int field_offset(int cluster, int mem, bit col, int spare);
+      int offset = 0;
+      for (int m = mems - 1; m > mem; m--) offset += seg_len(cluster, m);
+      if (col) offset += spare_rows(cluster, mem) * (1 + row_bits(cluster, mem)) + spare * 9;
+      else offset += spare * (1 + row_bits(cluster, mem));
+      return offset;
     endfunction
 
     function void random_types();
@@ -155,14 +160,29 @@ package tb_boot_pkg;
     endfunction
   endclass
 
-  // CHAIN ORDER
-  // slot (memory from the far end), cluster, rows before columns, spare index
-  function automatic longint order_key(boot_record_t r, int mems);
-    return (longint'(mems - 1 - r.mem) << 24) | (longint'(r.cluster) << 16) | (longint'(r.col) << 8) | longint'(r.spare);
+  // RECORD ORDER
+  // Field offset, then cluster. Records that name no spare of the chip have
+  // no offset and go to the end of their pass.
+  function automatic longint order_key(boot_record_t r, boot_layout layout);
+    if (!layout.loadable(r))
+      return (longint'(1) << 40) | (longint'(r.cluster) << 16) | (longint'(r.mem) << 8) |
+          (longint'(r.col) << 4) | longint'(r.spare);
+    return (longint'(layout.field_offset(r.cluster, r.mem, r.col, r.spare)) << 8) | longint'(r.cluster);
   endfunction
 
-  function automatic void sort_records(ref boot_record_t records[$], input int mems);
-    records.sort() with (order_key(item, mems));
+  typedef struct {
+    longint key;
+    boot_record_t record;
+  } keyed_record_t;
+
+  typedef boot_record_t record_queue_t[$];
+
+  function automatic record_queue_t sorted_records(record_queue_t records, boot_layout layout);
+    keyed_record_t keyed[$];
+    foreach (records[k]) keyed.push_back('{key: order_key(records[k], layout), record: records[k]});
+    keyed.sort() with (item.key);
+    foreach (keyed[k]) records[k] = keyed[k].record;
+    return records;
   endfunction
 
   // FUSE IMAGE
