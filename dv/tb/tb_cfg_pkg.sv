@@ -54,14 +54,18 @@ package tb_cfg_pkg;
     return tj_dv_pkg::mix_types(MIX);
   endfunction
 `elsif TB_CONFIG_FULL
-  // Every cluster has the same layout, so one compiled collar serves each position.
+  // Cluster c holds the same 32 memories rotated by c places, so every chain has one length
+  // while the types of one slot differ between clusters.
   localparam string CONFIG = "fullsize";
   localparam bit IS_MIX = 0;
   localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_A;
   localparam int N_CLUSTERS = 32;
   localparam int N_MEMS = 32;
   function automatic logic [127:0] layout(int cluster);
-    return 128'h1054_3210_5432_1054_3210_5432_1054_3210;
+    logic [127:0] base = 128'h1054_3210_5432_1054_3210_5432_1054_3210;
+    int places = cluster % N_MEMS;
+    if (places == 0) return base;
+    return (base >> (TYPE_W * places)) | (base << (TYPE_W * (N_MEMS - places)));
   endfunction
   function automatic type_entry_t [TYPES-1:0] type_reset();
     type_entry_t [TYPES-1:0] t = '0;
