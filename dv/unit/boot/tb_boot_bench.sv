@@ -160,6 +160,7 @@ module tb_boot_bench
   bit check_ok[N_CLUSTERS];  // length check of LCH_OPEN, or none
   int last_shift_at[N_CLUSTERS];
   int opens[N_CLUSTERS];
+  int closes[N_CLUSTERS];
   int now;
   int releases[N_CLUSTERS];
   int expected_len[N_CLUSTERS];
@@ -269,7 +270,7 @@ module tb_boot_bench
           if (cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED} && int'(cmd_length[c]) != expected_len[c])
             fail($sformatf(
                  "cluster %0d: OPEN length %0d, expected %0d", c, cmd_length[c], expected_len[c]));
-          if (!(cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED, LCH_UPDATE}))
+          if (!(cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED, LCH_UPDATE, LCH_CLOSE}))
             fail($sformatf("cluster %0d: command %0d", c, cmd[c]));
           cmd_q[c] <= cmd[c];
           if (cmd[c] inside {LCH_OPEN, LCH_OPEN_PACED}) begin
@@ -299,6 +300,9 @@ module tb_boot_bench
             cmd_marker_ok[c] <= check_ok[c];
           end else if (!chain_open[c]) begin
             cmd_refused[c] <= 1'b1;
+          end else if (cmd_q[c] == LCH_CLOSE) begin
+            chain_open[c] = 1'b0;
+            closes[c]++;
           end else begin
             chain_open[c] = 1'b0;
             if (shifts[c] == open_len[c] + MARKER_W && last_out[c] == CHAIN_MARKER && check_ok[c] &&
@@ -444,6 +448,12 @@ module tb_boot_bench
     plans.push_back(plan);
   endfunction
 
+  bit named[string];
+
+  function automatic string spare_name(boot_record_t r);
+    return $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
+  endfunction
+
   function automatic void build_expectation();
     image = new();
     expect_found = 0;
@@ -460,6 +470,7 @@ module tb_boot_bench
         expect_state[c][m].col_bit[j] = 0;
       end
     end
+    named.delete();
     foreach (plans[p]) begin
       image.add_pass(plans[p].records, plans[p].flip);
       expect_found++;
@@ -471,7 +482,8 @@ module tb_boot_bench
         boot_record_t r = plans[p].records[k];
         records_total++;
         if (!layout.loadable(r)) continue;
-        expect_applied++;
+        if (!named.exists(spare_name(r))) expect_applied++;
+        named[spare_name(r)] = 1'b1;
         if (r.col) begin
           expect_state[r.cluster][r.mem].col_en[r.spare]  = 1'b1;
           expect_state[r.cluster][r.mem].col_bit[r.spare] = r.addr & 8'hFF;
@@ -506,6 +518,7 @@ module tb_boot_bench
       releases[c] = 0;
       release_at[c] = -1;
       opens[c] = 0;
+      closes[c] = 0;
       first_at[c] = -1;
       first_paced[c] = 1'b0;
       cluster_reset(c);
