@@ -39,6 +39,82 @@ Unit and model tests
        clk cycles after its acknowledge, LOST before the third tck edge and finished after the
        seventh.
 
+Loader unit tests
+-----------------
+
+tb_boot runs tj_boot with its own fuse encoder, a fuse array that answers four cycles after the
+strobe, and a link and chain model per cluster, on six chips built at once: 3 clusters of 5
+memories, 1 of 1, and four of 32 clusters of 32 memories. The full-size chips differ in their type
+map. One spreads the types so that neighbours differ, one gives memory 0 of cluster 5 its own
+type, one holds every type twice per cluster in a shuffled order of its own, and one puts type 0
+in all of cluster 0 and in two neighbouring memories of every other cluster. The type table
+itself is chosen by each case.
+
+The encoder writes every pass in the order of need, by the field offset of each record's spare
+in its cluster's chain and then by cluster. Records that name no spare of the chip go to the end
+of their pass. The expected repair registers are the passes merged in order, so a later valid pass
+wins on a spare. After every boot each cluster's chain is compared bit for bit with them, and
+BOOT_STATUS, BOOT_CHAIN_ERR, the error codes and the DN_RELEASE of every cluster are checked. The
+chain model applies the four rules of the marker check, and a cluster opened with LCH_OPEN_PACED
+must see its shifts exactly two cycles apart. Every case also checks that the first load opens
+every chain with LCH_OPEN_PACED and that every chain takes its first shift in the same cycle.
+
+A case named budget or stuck_enable checks 150 records, repair-done within 6,000 cycles of reset
+release, the DN_RELEASE of every good cluster within the same bound, and one OPEN per cluster.
+Its fuse array answers four cycles after the strobe and its links have two stages each way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Chip and records
+   * - random_1, random_2
+     - Random types, link delays, fuse latency and busy cycles, up to four passes with stray
+       records, rewrites, bad CRCs and an overlong header.
+   * - faults
+     - One cluster broken, one bit too long or short, or reset in mid-load. It must fail alone.
+   * - reset
+     - A hub reset at a random cycle of the boot, then the whole boot again.
+   * - edges
+     - A blank array, four bad passes, an overlong header, and every spare of the chip named twice.
+   * - dense, paced
+     - Many records on few memories, and slow fuse arrays that make chains lose their pace, so
+       they are loaded again after a length check.
+   * - budget_1, budget_2
+     - 66-bit segments everywhere, 150 random records in four passes.
+   * - budget_mixed
+     - As budget_1, with memory 0 of cluster 5 a type without spares.
+   * - budget_crowded
+     - 60 of the 150 records in slot 1.
+   * - budget_types
+     - The shuffled chip, all 16 types random, two of them without spares and two with
+       segments under 16 bits. Two chips of random records.
+   * - budget_pr1
+     - Cluster 0 of 32 memories with 66-bit segments (2,112 bits), the others with two such
+       memories among 30 pads (162 bits). 60 records in cluster 0 and 90 in the short chains.
+   * - budget_pr2
+     - Every chain 2,112 bits. In 25 clusters slot 0 names spare row 0 only and slot 1 the other
+       five spares.
+   * - budget_pr3a, budget_pr3b
+     - Every spare of slot 0 in 25 clusters, and every spare of slot 1 in 25 clusters with slot 0
+       empty.
+   * - budget_one_cluster
+     - 150 of the 192 spares of one cluster.
+   * - budget_four_passes
+     - Four passes drawn from the same 50 spares, so each rewrites spares of the ones before.
+   * - budget_dense_fields
+     - Memories of 256 words with a mux of 16 and four spare rows, so every field is 5 bits. The
+       records fill the first five fields of every cluster, which asks for records faster than
+       any other layout.
+   * - budget_reset
+     - A clean boot, then the same image with a hub reset for 1 to 10 cycles inside the shifting
+       of the clean boot. The reboot must give the same chains and meet the bound again.
+   * - stuck_enable, stuck_enable_high
+     - The chain model holds chain_en_i of one collar at 0 or at 1 (collar 5 of cluster 9,
+       collar 0, collar 31 and a random one). That cluster must get its BOOT_CHAIN_ERR bit, no
+       DN_RELEASE and no second load, and every other cluster its release within the bound.
+
 Top-level tests
 ---------------
 
