@@ -1265,7 +1265,8 @@ module tb_boot_bench
         end
       end
       if (budget) begin
-        int slowest = -1;
+        int slowest;
+        slowest = -1;
         check(records_total == 150, $sformatf("%0d records in the budget image", records_total));
         check(boot_cycles <= budget_cycles, $sformatf(
               "repair-done after %0d cycles, budget %0d", boot_cycles, budget_cycles));
@@ -1286,7 +1287,8 @@ module tb_boot_bench
             "%s %s: first shift in cycle %0d, last in cycle %0d (%0d cycles spent in shifting)",
             LABEL, name, first_shift, last_shift, last_shift - first_shift + 1);
         if (name == "budget_mixed" || name == "budget_crowded") begin
-          int reopened = 0;
+          int reopened;
+          reopened = 0;
           for (int c = 0; c < clusters; c++) if (opens[c] > 1) reopened++;
           $display("%s %s: %0d chains opened more than once", LABEL, name, reopened);
         end else begin
