@@ -78,9 +78,12 @@ Its fuse array answers four cycles after the strobe and its links have two stage
      - A hub reset at a random cycle of the boot, then the whole boot again.
    * - edges
      - A blank array, four bad passes, an overlong header, and every spare of the chip named twice.
-   * - dense, paced
-     - Many records on few memories, and slow fuse arrays that make chains lose their pace, so
-       they are loaded again after a length check.
+   * - dense
+     - Many records on few memories, so the fuse reads outweigh the shifts.
+   * - paced
+     - Slow fuse arrays on the small chip. On a full-size chip, 150 records in two clusters
+       behind an array 150 to 200 cycles slow, so healthy chains lose their pace and must be
+       loaded again after a length check, while a broken chain is not loaded again.
    * - budget_1, budget_2
      - 66-bit segments everywhere, 150 random records in four passes.
    * - budget_mixed

@@ -781,6 +781,41 @@ module tb_boot_bench
     end
   endfunction
 
+  // 150 records in two clusters and a slow fuse array. The store fills
+  // before the start, the records behind it come late, and their chains are
+  // closed and loaded again after a length check. Case 1 adds a chain with a
+  // stuck bit, which fails its paced update and is not loaded again.
+  function automatic void setup_crowd_slow(int n);
+    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
+    layout.widest_types();
+    random_links();
+    fuse_latency = $urandom_range(150, 200);
+    fuse_stall_pct = $urandom_range(20, 60);
+    reset_at = -1;
+    plans.delete();
+    overlong = 1'b0;
+    foreach (per_pass[p]) begin
+      pass_plan_t plan;
+      bit taken[string];
+      plan.flip = -1;
+      while (plan.records.size() < per_pass[p]) begin
+        boot_record_t r = random_record();
+        string name;
+        r.cluster = $urandom_range(0, 1);
+        name = $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
+        if (taken.exists(name)) continue;
+        taken[name] = 1'b1;
+        plan.records.push_back(r);
+      end
+      plan.records = sorted_records(plan.records, layout);
+      plans.push_back(plan);
+    end
+    if (n == 1) begin
+      victim = $urandom_range(2, N_CLUSTERS - 1);
+      broken[victim] = 1'b1;
+    end
+  endfunction
+
   // Budget layout with one memory without spares (memory 0 of cluster 5), so
   // that cluster has a one-bit pad slot and a chain of 2,047 bits.
   function automatic void setup_mixed();
@@ -1174,6 +1209,7 @@ module tb_boot_bench
       "small:edges", "tiny:edges": cases = 4;
       "small:dense": cases = 1;
       "small:paced": cases = 12;
+      "full:paced": cases = 2;
       "full:budget": cases = 1;
       "mixed:budget_mixed", "full:budget_crowded": cases = 1;
       "shuffled:budget_types": cases = 2;
@@ -1212,8 +1248,13 @@ module tb_boot_bench
           faulty[victim] = 1'b1;
         end
         "paced": begin
-          setup_paced(n);
-          if (n % 3 == 2) faulty[victim] = 1'b1;
+          if (LABEL == "full") begin
+            setup_crowd_slow(n);
+            if (n == 1) faulty[victim] = 1'b1;
+          end else begin
+            setup_paced(n);
+            if (n % 3 == 2) faulty[victim] = 1'b1;
+          end
         end
         default:  setup_budget();
       endcase
@@ -1223,6 +1264,9 @@ module tb_boot_bench
       if (name == "faults" && n % 4 == 3) check(lost[victim], "cluster reset did not happen");
       if (name == "paced")
         for (int c = 0; c < clusters; c++) if (opens[c] > 1 && !faulty[c]) reloads++;
+      if (name == "paced" && LABEL == "full")
+        $display("%s paced: fuse latency %0d, %0d fuse reads, first shift in cycle %0d, last in cycle %0d, done after %0d",
+                 LABEL, fuse_latency, fuse_count, first_shift, last_shift, boot_cycles);
       if (name == "dense") begin
         $display(
             "%s dense: %0d records in %0d passes, %0d fuse reads, %0d shift cycles, repair-done after %0d cycles",
@@ -1299,7 +1343,7 @@ module tb_boot_bench
       end
     end
 
-    if (name == "paced" && runs != 0) begin
+    if (name == "paced" && runs != 0 && LABEL == "full") begin
       check(reloads != 0, "no paced load had to be repeated, so the second load went untried");
       $display("%s paced: %0d healthy chains loaded a second time", LABEL, reloads);
     end
