@@ -691,7 +691,9 @@ module tb_boot_bench
     case (n % 4)
       0: broken[victim] = 1'b1;
       1: phys_len[victim] = layout.chain_len(victim) + 1;
-      2: phys_len[victim] = layout.chain_len(victim) - 1;
+      // A one-bit chain is made longer instead, because a length of 0 means
+      // the chain's own length to the model.
+      2: phys_len[victim] = layout.chain_len(victim) + (layout.chain_len(victim) == 1 ? 1 : -1);
       default: begin
         // The cluster resets in mid-load, so its chain is closed and cannot
         // be updated.
