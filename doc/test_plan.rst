@@ -368,7 +368,9 @@ real-power check at the collars runs in every test.
        the lane ABORTED and at least 12 words still ahead of it, at zero and four stages.
 
 At full size (fullsize_full), boot_accept at two link stages runs in CI from
-``fullsize_full.list``. Its other stage counts and boot_reset are in ``fullsize_full.boot.list``,
+``fullsize_full.list``. Every cluster holds the same 32 memories of six types, rotated by the
+cluster's index, so the chains are equally long while one slot holds different types in
+neighbouring clusters and the fields of a slot start at different offsets. Its other stage counts and boot_reset are in ``fullsize_full.boot.list``,
 which runs outside CI (see the known-issues list). The configuration has a pre-build step
 (``dv/tb/configs/fullsize_full.pre``) that verilates tj_cluster once, at 32 memories and with its
 bound checkers, as a Verilator library. The bench is then built with ``TB_CLUSTER_LIB`` defined and
