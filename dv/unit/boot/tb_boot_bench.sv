@@ -184,9 +184,9 @@ module tb_boot_bench
     foreach (chain_q[c][k]) chain_q[c][k] = 1'b0;
   endfunction
 
-  // One cycle of a chain with a stuck collar. Every other collar shifts on
-  // the hub's shift, the stuck one on its stuck value, each taking the old
-  // bit 0 of the collar before it. Collar 0 takes 0 in idle cycles.
+  // One cycle of a chain with a stuck collar. The stuck collar shifts on its
+  // stuck value and the others on the hub's shift, each taking the old bit 0
+  // of the collar before it. Collar 0 takes 0 in idle cycles.
   function automatic bit stuck_step(int c, bit shift_now, bit data);
     bit out = chain_q[c][0];
     bit old_bits[$] = chain_q[c];
