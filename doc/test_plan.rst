@@ -60,8 +60,9 @@ must see its shifts exactly two cycles apart. Every case also checks that the fi
 every chain with LCH_OPEN_PACED and that every chain takes its first shift in the same cycle.
 
 A case named budget or stuck_enable checks 150 records, repair-done within 6,000 cycles of reset
-release, the DN_RELEASE of every good cluster within the same bound, and one OPEN per cluster.
-Its fuse array answers four cycles after the strobe and its links have two stages each way.
+release and the DN_RELEASE of every good cluster within the same bound. Every such case but
+budget_mixed and budget_crowded also checks that each chain is opened once. Its fuse array
+answers four cycles after the strobe and its links have two stages each way.
 
 .. list-table::
    :header-rows: 1
@@ -92,7 +93,7 @@ Its fuse array answers four cycles after the strobe and its links have two stage
      - 60 of the 150 records in slot 1.
    * - budget_types
      - The shuffled chip, all 16 types random, two of them without spares and two with
-       segments under 16 bits. Two chips of random records.
+       segments under 16 bits. Two cases, each with its own type table and records.
    * - budget_pr1
      - Cluster 0 of 32 memories with 66-bit segments (2,112 bits), the others with two such
        memories among 30 pads (162 bits). 60 records in cluster 0 and 90 in the short chains.
