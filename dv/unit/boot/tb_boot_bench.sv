@@ -448,12 +448,6 @@ module tb_boot_bench
     plans.push_back(plan);
   endfunction
 
-  bit named[string];
-
-  function automatic string spare_name(boot_record_t r);
-    return $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
-  endfunction
-
   function automatic void build_expectation();
     image = new();
     expect_found = 0;
@@ -470,7 +464,6 @@ module tb_boot_bench
         expect_state[c][m].col_bit[j] = 0;
       end
     end
-    named.delete();
     foreach (plans[p]) begin
       image.add_pass(plans[p].records, plans[p].flip);
       expect_found++;
@@ -482,8 +475,7 @@ module tb_boot_bench
         boot_record_t r = plans[p].records[k];
         records_total++;
         if (!layout.loadable(r)) continue;
-        if (!named.exists(spare_name(r))) expect_applied++;
-        named[spare_name(r)] = 1'b1;
+        expect_applied++;
         if (r.col) begin
           expect_state[r.cluster][r.mem].col_en[r.spare]  = 1'b1;
           expect_state[r.cluster][r.mem].col_bit[r.spare] = r.addr & 8'hFF;
