@@ -2693,8 +2693,8 @@ Requests that meet
        new length in a read that starts 2 x N_MEMS cycles or more after the
        write completes.
    * - PROGRAM while a chain opened over APB or REGACC is open
-     - Accepted, and the open load is closed without update (see `Program
-       pass`_)
+     - PSLVERR, ERR_BUSY, nothing starts. The chain stays open, and its
+       UPDATE still succeeds (see `Program pass`_).
    * - CTRL.RELEASE during a fuse pass
      - Accepted. repair_done rises if it was low, DN_RELEASE goes to every
        ready cluster, and the pass goes on.
@@ -3039,11 +3039,17 @@ crc = (crc << 1) XOR (0x1021 if crc[15] XOR b else 0). A pass is valid when
 its majority count fits in what remains of the array and the CRC over its
 header and records equals the stored CRC.
 
-Within a pass records are in chain order: slot first (slot 0 is collar
-N_MEMS-1), then cluster, and within one memory its spare rows by index and
-then its spare columns by index. A record is written for every enabled spare
-that the chain delivers. Where two valid passes name the same spare (memory,
-row or column, spare index), the later pass wins.
+Within a pass the records are sorted by field offset and then by cluster.
+The field offset of a spare is the position of its enable bit in the data
+stream of its cluster's chain (see `Chain order`_). For a memory in slot s
+it is the sum of the segment lengths of slots 0 to s-1 of that cluster, plus
+i(1 + rb) for spare row i, or Rs(1 + rb) + 9j for spare column j. L, Rs and
+rb come from the type entry of the memory, and a memory without spares
+counts L = 1. Offsets are below 2,112, and no two spares have the same key.
+A boot load starts every chain in the same cycle and shifts it at one pace,
+so this is the order in which it needs the records. A record is written for
+every enabled spare that the chain delivers. Where two valid passes name the
+same spare (memory, row or column, spare index), the later pass wins.
 
 Program pass
 ~~~~~~~~~~~~
@@ -3064,17 +3070,16 @@ leaves FUSE_STATUS as it was.
 Case                                                     Code
 ======================================================== ==============
 A run, a boot or a pass is busy                          ERR_BUSY
+A chain opened over APB or REGACC is open (any cluster)  ERR_BUSY
 A present cluster's link is not ready                    ERR_LINK
 FUSE_PULSE is zero                                       ERR_CONFIG
 ======================================================== ==============
 
-A chain opened over APB or REGACC does not refuse the PROGRAM write. The
-pass takes the chain over, and the hub closes the open load without update
-as the pass starts, so CHAIN_CTRL.open reads 0 in every access after the
-PROGRAM write. After the pass a CHAIN_DATA write to that load shifts nothing,
-and its UPDATE sets CHAIN_CTRL.error and records ERR_CHAIN (see `APB chain
-access`_). The collars keep their active registers, because no UPDATE
-reaches them. Software closes or updates its chain before it writes PROGRAM.
+A PROGRAM write refused for an open chain sends no chain command and
+touches no fuse pin. The open load keeps its state, so CHAIN_CTRL.open
+still reads 1, and its CHAIN_DATA writes and its UPDATE work as if the
+PROGRAM write had not been made. Software closes or updates its chain
+before it writes PROGRAM.
 
 A pass runs as follows:
 
@@ -3116,35 +3121,63 @@ pulse does not shorten it.
 Read-out
 ^^^^^^^^
 
-Both read-outs shift the chains the same way, in lockstep by slot. Each
-cluster gets LCH_OPEN_NEW with its chain length from the type table and
-TYPE_MAP, and the shifts start when every cluster has answered. The answer
-carries the result of the cluster's length check (see `Marker and
-update`_), and a cluster that answers with marker_ok = 0 counts as a
-misplaced marker. In slot s
-every cluster shifts the segment length of its collar N_MEMS-1-s, with the
-spacing of `Chain stream`_, and a cluster with a shorter segment idles. The
-first 16 shifts of every chain carry the marker 0xC3A5, LSB first, and
-every later shift carries a zero.
-Once every bit of the slot is back from every cluster, whatever the link
-latency, the slot's records are decoded cluster by cluster. The next slot
-starts after that, and in the second read-out only after its records are
-programmed. After the last slot 16 more shifts bring every marker out, and
-the controller checks the last 16 bits of each chain itself, because no
-LCH_UPDATE is sent. LCH_CLOSE then goes to every cluster.
+Both read-outs run the same way. Each cluster gets LCH_OPEN_NEW with its
+chain length from the type table and TYPE_MAP, and shifting starts when
+every cluster has answered. The answer carries the result of the cluster's
+length check (see `Marker and update`_), and a cluster that answers with
+marker_ok = 0 counts as a misplaced marker.
 
-We stage one slot of every cluster and nothing more: a 66-bit buffer per
-cluster, 2,112 bits at 32 clusters, and two 66-bit copies in the record
-decode pipeline.
+Each chain is read field by field. A field is the enable and address bits
+of one spare, or the pad bit of a memory without spares, and every cluster
+walks its own fields in stream order. An offset cursor starts at 0. In each
+cycle the field of the lowest cluster whose next field starts at the cursor
+is issued, and when no cluster has a field there the cursor moves on by
+one. Fields are therefore issued in the record order of `Pass format`_.
+An issued field is shifted out of its chain, one shift per bit, with the
+spacing of `Chain stream`_. The first 16 shifts of every chain carry the
+marker 0xC3A5, LSB first, and every later shift carries a zero. The last
+field of a chain is followed by 16 more shifts that bring its marker out.
 
-A record is decoded for every spare whose enable bit is set. A memory
-without spares has a pad bit and no record. A row record carries the rb
-address bits of the segment with the bits above them zero, and a column
-record carries its 8 bit-index bits in [20:13] with [23:21] zero.
+Every cluster has one field register, which the bits coming back from its
+chain fill whatever the link latency. A cluster's next field is issued only
+after the previous one has left the register, and fields leave in the order
+they were issued. A field whose enable bit is set becomes a record, and a
+pad or a disabled spare gives none. In the second read-out a record leaves
+only when it is programmed, and the read-out waits for it. Any such pause
+between the shifts of a chain is allowed, because LCH_OPEN_NEW has run the
+length check (see `Marker and update`_). The controller checks the 16
+marker bits of each chain itself, because no LCH_UPDATE is sent, and
+LCH_CLOSE then goes to every cluster.
 
-A chain bit that arrives when the slot expects none, or no expected bit for
-1,024 cycles, counts as a misplaced marker. A link that goes down during a
-read-out ends it at once, and the chains are closed.
+A row record carries the rb address bits of its field with the bits above
+them zero, and a column record carries its 8 bit-index bits in [20:13]
+with [23:21] zero.
+
+A chain bit that arrives while its cluster expects none, or no expected
+bit for 1,024 cycles, counts as a misplaced marker. A link that goes down
+during a read-out ends it at once, and the chains are closed.
+
+We stage one field per cluster and one record. The field registers hold
+12 bits each, 384 bits at 32 clusters, and the record on its way to the
+writer holds 24. Besides these, each cluster keeps its walk position and
+next field offset, and a queue of cluster numbers keeps the issue order.
+
+A field of b bits takes 2b - 1 cycles to shift, and its register is free
+about one link round trip and three cycles after its last shift. Chains
+shift in parallel while their next fields are close in offset, and each
+chain waits one round trip per field. The count read-out takes the times
+below, from the first shift to the end of the read-out. In the second
+read-out the programming of the records sets the pace. These figures come
+from a simulation of tj_fuse_chain alone with a fixed round trip of 9
+cycles from a shift to its returning bit, and no make target measures
+them.
+
+============================================ ============ ==============
+Layout                                       Chain bits   Cycles
+============================================ ============ ==============
+Default build, 2 clusters of 4 memories      62 and 200   721
+32 clusters of 32 memories, 66-bit segments  2,112 each   8,308
+============================================ ============ ==============
 
 Programming order
 ^^^^^^^^^^^^^^^^^
@@ -3216,43 +3249,66 @@ Boot
 
 After reset release in a build with fuses, tj_boot waits until every
 present cluster's link is ready and then loads the chains from the array.
-It holds no repair image. Fuse contents pass through a byte window per
-stream and one 66-bit slot buffer per cluster on their way to the chains.
+It holds no repair image. Records pass through a byte window per stream,
+one shared store and two field registers per cluster on their way to the
+chains (see `Staging`_).
 
 1. The walk reads the array from word 0 and checks every pass by its
    majority count and CRC. A bad pass is counted, and ERR_FUSE_CRC is
-   recorded for it. An OPEN goes to every cluster during the walk, with
-   the cluster's chain length from the type table and TYPE_MAP. It is
-   LCH_OPEN_PACED when every slot has the same segment length in every
-   cluster and no segment is shorter than 16 bits, and LCH_OPEN otherwise.
-   A shorter slot leaves too little time to place the records of the next
-   one, so a paced load would have to wait and be loaded twice.
+   recorded for it. During the walk every cluster gets LCH_OPEN_PACED with
+   its chain length from the type table and TYPE_MAP.
 2. The valid passes are read again as up to four record streams and merged
-   by (slot, cluster). Among records with the same key the earlier pass is
-   applied first, so the later pass wins where two name the same spare.
-   Once every cluster has answered its OPEN and the records of slot 0 are in
-   the slot buffers, the marker is shifted into every chain, then slot 0,
-   slot 1 and so on, a shift every other cycle (see `Chain stream`_). In
-   each slot every cluster shifts its own memory's segment and a cluster
-   with a shorter segment idles. The records of the next slot are written
-   into the slot buffers while the current slot shifts out. A slot whose
-   records are not all in place when the previous slot ends waits for them.
-3. When the last slot has left, LCH_UPDATE goes to every cluster.
-4. A chain opened with LCH_OPEN_PACED whose UPDATE is answered with
-   marker_ok = 0 is loaded a second time. It gets LCH_OPEN, the valid
-   passes are streamed again, and only these chains shift, in the same way,
-   before their LCH_UPDATE. A first load fails this way when a slot had to
-   wait (a slow fuse array, or many records in one slot) or when the chain
-   is faulty.
-5. A cluster whose last check passed gets DN_RELEASE. Every other cluster
+   by their key (field offset, cluster), lowest first. The field offset is
+   the stream position of the spare's enable bit in its cluster's data, as
+   `Pass format`_ defines it. Where two passes name the same spare, the
+   record of the earlier pass is dropped, so the later pass wins.
+3. Merged records enter the store, which holds 80, in key order. Up to
+   four records a cycle move from the front of the store into the field
+   registers of their clusters, in store order, as long as each finds a
+   free register. A record that finds none holds back the records behind
+   it, which are needed no earlier.
+4. The load starts once every cluster has answered its OPEN and either
+   every record is merged or the store has at most 9 free places. Those
+   places take the records read during the marker, so the reads go on. In
+   that cycle (T0) every
+   chain starts its 16 marker shifts, and then shifts its L data bits, one
+   shift every other cycle with no pause. Data bit b of every chain is
+   shifted in cycle T0 + 2(16 + b), so key order is the order of need. A
+   shorter chain ends earlier.
+5. Each cluster follows its own chain layout. At the first bit of each
+   spare's field it compares the field with its oldest field register. A
+   record that names this field is shifted in as its enable bit and then its
+   value bits, LSB first. Any other field is shifted in as zeros, and so is
+   the pad bit of a memory without spares.
+6. When every chain has ended and every record has been placed, LCH_UPDATE
+   goes to every cluster whose load had no late record, and LCH_CLOSE to
+   the others.
+7. A chain closed in step 6 is loaded a second time. It gets LCH_OPEN, the
+   valid passes are streamed again, and only these chains shift, all in
+   the same cycles. Their data shifts may pause. Data bit b is shifted only
+   when every record with an offset up to b has reached its field register.
+   LCH_UPDATE follows as in step 6.
+8. A cluster whose last check passed gets DN_RELEASE. Every other cluster
    gets its bit in BOOT_CHAIN_ERR and no DN_RELEASE, so its collars stay
    busy until software writes CTRL.RELEASE. ERR_CHAIN is recorded once when
    any cluster failed.
 
+A record is late when it reaches its cluster's field registers after the
+first bit of its field was shifted, or after the chain has ended. The
+loader itself sees this, so a chain that lost a record is never updated.
+The second load waits for its records, so only a pass out of order (see
+`Walk and records`_) makes a record late there. In the first load a record
+can be late when the array is slower than required. No budget case of
+`Timing`_ had a late record. A chain whose first load had no late record
+was shifted exactly at its pace. If its UPDATE fails, the chain is faulty,
+and it is not loaded again. Its cluster fails the boot, and the other
+clusters are released without waiting for it.
+
 The loader is busy from the first cycle after rst_n rises. It requests
 DN_RELEASE in its last busy cycle, and its done output, which sets
 repair_done, rises in the next one. repair_done must rise within 6,000
-cycles of reset release with 1,024 memories and 150 records.
+cycles of reset release with 1,024 memories and 150 records, for every
+layout of types and records.
 
 Walk and records
 ^^^^^^^^^^^^^^^^
@@ -3266,30 +3322,32 @@ counted as found and bad. BOOT_STATUS reports what the walk found:
 - Passes found counts every pass walked, good or bad.
 - Bad passes counts the passes with a wrong CRC or a count that runs past
   the array. Bit 2 is set when there is at least one.
-- Records applied counts the records written into a slot buffer in the
-  first load, including records that a later pass overwrites.
+- Records applied counts the records of valid passes that name a spare, as
+  the merge takes them in the first load. A record that a later pass
+  overrides is counted too, and a record that names no spare is not.
 
-A record is applied only when it names a present cluster (below
+A record names a spare only when it names a present cluster (below
 N_CLUSTERS), a present memory (below N_MEMS) and a spare that the memory's
-type has. Other records are dropped and not counted. A row record keeps the
-low rb bits of its address and a column record keeps bits [20:13]. Spares
-that no valid record names are shifted in as zero, and so is the pad bit
-of a memory without spares.
+type has. Other records are dropped, wherever they stand in their pass. A
+row record keeps the low rb bits of its address and a column record keeps
+bits [20:13]. Spares that no valid record names are shifted in as zero.
 
-Records must be in chain order within a pass. The merge takes a record
-when every stream holds one, lowest key first, and a record whose slot has
-already been shifted when the merge reaches it is dropped. Only a pass
-written out of chain order can lose records this way.
+Records must be in key order within a pass. The merge takes a record when
+every stream holds one, and its keys must rise. A record whose key is not
+above the last one merged can only come from a pass out of order. It is
+dropped and its cluster counts as late, so the chain is loaded again, and
+when it happens again in the second load the cluster fails the boot.
 
 Chains and links
 ^^^^^^^^^^^^^^^^
 
 Shifts go to a cluster only between the answer to its OPEN and its
-LCH_UPDATE, and only while its link is ready. A cluster fails the boot,
-with its bit in BOOT_CHAIN_ERR, when its OPEN or LCH_UPDATE is refused,
-when the check of its last LCH_UPDATE fails (see `Marker and update`_), or
-when its link restarts during the boot (the restart closes the chain, so
-the update is refused).
+LCH_UPDATE or LCH_CLOSE, and only while its link is ready. A cluster fails
+the boot, with its bit in BOOT_CHAIN_ERR, when its OPEN, LCH_UPDATE or
+LCH_CLOSE is refused, when the check of its LCH_UPDATE fails (see `Marker
+and update`_), when it has a late record in the second load, or when its
+link restarts during the boot (the restart closes the chain, so the next
+command is refused).
 
 A reset of the hub during boot stops the boot, and it starts again from
 the link wait after the reset ends. The link restart closes every open
@@ -3297,58 +3355,80 @@ chain without update, so the chains are loaded again from the start.
 
 Fuse reads go through the fuse controller with one read outstanding. The
 walk reads every word from word 0 up to the end of the list, and may read
-one word beyond it. The streams read again every word that holds a record
+one word beyond it. Each load reads again every word that holds a record
 of a valid pass, so a word shared by two passes is read once per stream.
 
 Timing
 ^^^^^^
 
-With 1,024 memories of 66-bit segments, 150 records in four passes, a
-fuse read every five cycles and two link stages in each direction, boot
-takes the following. Every chain is opened with LCH_OPEN_PACED and loaded
-once.
+With 1,024 memories of 66-bit segments, 150 records in four passes and two
+link stages in each direction, boot takes the figures below. The fuse array
+of the unit bench answers four cycles after the strobe and takes a read
+every five cycles. Behind the fuse controller a read takes six cycles,
+which adds one cycle for each of the 234 reads.
 
 ============================== ========= ======================================
 Step                           Cycles    Source
 ============================== ========= ======================================
 link ready                     42        LINK_DRAIN and the DN_SYNC round trip
-walk                           606       120 words at about five cycles each
-records of slot 0              56 to 62  read after the walk, before the marker
-shift                          4,255     marker and 32 slots of 66 bits, 2,128
-                                         shifts two cycles apart
+walk                           about 600 120 words, about five cycles each
+records before the start       about 540 every record merged, or the store
+                                         nearly full
+shift                          4,255     marker and 2,112 data bits, two
+                                         cycles apart
 update and release             15        LCH_UPDATE round trip, DN_RELEASE
-total                          4,979     unit_boot budget_1 and budget_2 in
-                                         make test, 4,979 and 4,973
+total, worst layout            5,587     unit_boot stuck_enable in make test
 ============================== ========= ======================================
 
-The OPEN answers come back during the walk. The marker waits for the
-records of slot 0, because a paced chain must not pause after it. From then
-on no slot waits in these runs. A record whose field is still covered by
-the bits of the slot being shifted is set aside in one of four held
-entries, so the records behind it go on into the slot buffers, and a held
-record is written at the latest in the cycle its slot begins. A slot waits
-only when all four entries are taken, its records have not been read, or
-the slot before it was too short to place them.
+Every budget case of unit_boot (make test) measured the figures below.
+Each case loads every healthy chain once.
 
-A chain opened with LCH_OPEN answers only after its length check, 2L+36
-cycles after the clear, so when the slots differ between clusters the
-marker starts after the longest check instead of after the walk. A second
-load adds its OPEN, the length check and a whole load again.
+================================ =========================
+Case                             repair-done after (cycles)
+================================ =========================
+budget_1, budget_2               5,443 and 5,483
+budget_mixed                     5,531
+budget_crowded                   5,435
+budget_types                     2,967
+budget_pr1                       5,409
+budget_pr2                       5,527
+budget_pr3a, budget_pr3b         5,525 and 5,533
+budget_one_cluster               5,321
+budget_four_passes               5,555
+budget_dense_fields              2,639
+budget_reset                     5,551
+stuck_enable, stuck_enable_high  5,587 and 5,543
+================================ =========================
+
+The OPEN answers come back during the walk. The start waits for the store,
+not for a lead computed in advance. The store and the field registers hold
+80 records plus two per cluster, so at 150 records the store fills before
+every record is merged only when the records crowd into few clusters. Those clusters
+need their records more slowly than the array delivers them. The store
+feeds four records a cycle, so it keeps up with 32 clusters that each need
+a record every ten cycles (5-bit row fields).
 
 Staging
 ^^^^^^^
 
-At 32 clusters the loader holds 2,991 bits of fuse contents.
+At 32 clusters the loader holds 3,973 bits of fuse contents and records.
 
-==================================== ======
-Storage                              Bits
-==================================== ======
-slot buffers, 32 x 66                2,112
-stream windows, 4 x 128              512
-walk byte window and header          96
-held records, 4 x 51                 204
-merged record and record pipeline    67
-==================================== ======
+======================================== ======
+Storage                                  Bits
+======================================== ======
+store, 80 x 24                           1,920
+field registers, 32 x 2 x 19             1,216
+field being shifted, 32 x 11             352
+stream windows, 4 x 64                   256
+walk byte window, header and CRC byte    104
+stream head keys and last merged key     85
+pass record counts, 4 x 10               40
+======================================== ======
+
+The chain layout is held apart from the staging. A table of the start
+offset of every slot of every cluster (12 bits each, 12,288 bits at full
+size) is filled from the type table and TYPE_MAP after reset, and each
+cluster has a cursor of 18 bits that follows its chain's fields.
 
 Registers
 ~~~~~~~~~
@@ -3407,7 +3487,7 @@ fuse or boot register access has 4 wait states.
      - BOOT_CHAIN_ERR
      - RO
      - 0
-     - Bit c: cluster c's marker was not found at boot
+     - Bit c: cluster c failed its boot load
 
 FUSE_STATUS bits [28:1], FUSE_ERR_ADDR and FUSE_ERR_COUNT are cleared when
 a PROGRAM write is accepted. The walk, count and error fields then fill in
@@ -3507,13 +3587,36 @@ does not clear the log.
      - Words not stored because another cluster's word arrived in the same
        cycle, since the last clear
 
-A read of DIAG_DATA for an entry at or above DIAG_COUNT returns zero. The
-count is compared once, in the cycle tj_diag takes the request, so an entry
-stored while the read waits reads as zero. A stored entry does not change
-until the next clear. A write to a read-only diagnosis register or to an
-unlisted address from 0x0500 to 0x05FC gets PSLVERR with no ERROR code.
-tj_diag answers a request in the cycle after it, and a DIAG_DATA read of a
-stored entry in the third cycle after it, or the fourth when a word is being
-stored in the same RAM bank.
-In a build without the log every diagnosis register reads zero, writes get
-PSLVERR and ERR_NOT_BUILT, and CTRL.DIAG reads zero.
+A write to a read-only diagnosis register or to an unlisted address from
+0x0500 to 0x05FC gets PSLVERR with no ERROR code. In a build without the log
+every diagnosis register reads zero, writes get PSLVERR and ERR_NOT_BUILT,
+and CTRL.DIAG reads zero.
+
+Reads during capture
+~~~~~~~~~~~~~~~~~~~~
+
+Software may read the log while words are still arriving, and a read never
+holds up capture. A word is handled in the cycle after it reaches tj_diag.
+It is either written into the log RAM whole, in that one cycle, or counted
+as an overflow or a collision, and DIAG_COUNT, DIAG_OVERFLOW or DIAG_COLLIDE
+includes it from the next cycle. tj_diag takes a register request in one cycle, which is the third
+cycle of the APB access phase when no TAP access is being served. A read is
+ordered before a word handled in that same cycle, so it sees exactly the
+words that reached tj_diag at least two cycles earlier:
+
+- DIAG_COUNT, DIAG_OVERFLOW and DIAG_COLLIDE return their values from before
+  the word of that cycle.
+- DIAG_DATA compares DIAG_INDEX with DIAG_COUNT once, in that cycle. An entry
+  at or above the count returns zero with no error, and this includes an
+  entry stored in that cycle or while the read waits.
+- A stored entry does not change until the next clear, so a read never
+  returns part of an entry, and the six words of one entry read by six
+  accesses always belong together, whatever is stored between them. A clear
+  between those accesses is the exception. The later ones then read zero, or
+  the entry stored at the same index after the clear.
+
+tj_diag answers a request in the cycle after it. A DIAG_DATA read of a stored
+entry is answered in the third cycle after the request, or in the fourth when
+a word is stored in the same RAM bank in the cycle after the request.
+Entries alternate between two banks, so capture delays a read by one cycle
+at most.

@@ -161,12 +161,15 @@ package tb_boot_pkg;
   endclass
 
   // RECORD ORDER
-  // Field offset, then cluster. Records that name no spare of the chip have
-  // no offset and go to the end of their pass.
+  // Field offset, then cluster. A record that names no spare of the chip has
+  // no offset, and the loader drops it wherever it stands. One naming an
+  // absent cluster or memory goes to the front of its pass, one naming a
+  // spare its type lacks to the end, so both places are tried.
   function automatic longint order_key(boot_record_t r, boot_layout layout);
-    if (!layout.loadable(r))
-      return (longint'(1) << 40) | (longint'(r.cluster) << 16) | (longint'(r.mem) << 8) |
-          (longint'(r.col) << 4) | longint'(r.spare);
+    longint name = (longint'(r.cluster) << 16) | (longint'(r.mem) << 8) | (longint'(r.col) << 4) |
+        longint'(r.spare);
+    if (!layout.present(r)) return -(longint'(1) << 40) + name;
+    if (!layout.loadable(r)) return (longint'(1) << 40) + name;
     return (longint'(layout.field_offset(r.cluster, r.mem, r.col, r.spare)) << 8) | longint'(r.cluster);
   endfunction
 
