@@ -60,14 +60,21 @@ type, one holds every type twice per cluster in a shuffled order of its own, and
 in all of cluster 0 and in two neighbouring memories of every other cluster. The type table
 itself is chosen by each case.
 
-The encoder writes every pass in the order of need, by the field offset of each record's spare
-in its cluster's chain and then by cluster. Records that name no spare of the chip go to the end
-of their pass. The expected repair registers are the passes merged in order, so a later valid pass
-wins on a spare. After every boot each cluster's chain is compared bit for bit with them, and
-BOOT_STATUS, BOOT_CHAIN_ERR, the error codes and the DN_RELEASE of every cluster are checked. The
-chain model applies the four rules of the marker check, and a cluster opened with LCH_OPEN_PACED
-must see its shifts exactly two cycles apart. Every case also checks that the first load opens
-every chain with LCH_OPEN_PACED and that every chain takes its first shift in the same cycle.
+The encoder writes every pass in the order of need, by the field offset of each record's spare in
+its cluster's chain and then by cluster. A record that names an absent cluster or memory goes to
+the front of its pass, and one that names a spare its type lacks goes to the end, because the
+loader must drop such records wherever they stand. The expected repair registers are the passes
+merged in order, so a later valid pass wins on a spare. After every boot each cluster's chain is
+compared bit for bit with them, and BOOT_STATUS, BOOT_CHAIN_ERR, the error codes and the DN_RELEASE
+of every cluster are checked. The chain model applies the rules of the marker check, including the
+zeros ahead of the marker, and a cluster opened with LCH_OPEN_PACED must see its shifts exactly two
+cycles apart. Every case also checks that the first load opens every chain with LCH_OPEN_PACED and
+that every chain takes its first shift in the same cycle.
+
+When the valid passes name fewer than 71 distinct spares, the store of 80 records never gets down
+to 9 free places, so the load starts only after every record is merged. No record can then be
+late, and every case checks that each cluster that kept its link was opened exactly once, faulty
+ones included, whatever the fuse array's speed.
 
 A case named budget or stuck_enable checks 150 records, repair-done within 6,000 cycles of reset
 release and the DN_RELEASE of every good cluster within the same bound. Every such case but
@@ -92,9 +99,14 @@ answers four cycles after the strobe and its links have two stages each way.
    * - dense
      - Many records on few memories, so the fuse reads outweigh the shifts.
    * - paced
-     - Slow fuse arrays on the small chip. On a full-size chip, 150 records in two clusters
-       behind an array 150 to 200 cycles slow, so healthy chains lose their pace and must be
-       loaded again after a length check, while a broken chain is not loaded again.
+     - Fuse arrays up to 60 cycles slow with busy cycles on the small chip, some cases with a
+       broken chain or one a bit too long. The case no longer expects a second load there. By the
+       Boot section of the specification the load waits for the records that fit the store, so a
+       slow array alone does not make a chain lose its pace, and the case asks for a single load in
+       every boot whose records all fit and for at least one such boot. The small chip holds 90
+       spares. On a full-size chip, 150 records in two clusters behind an array 150 to 200 cycles
+       slow overflow the store, so healthy chains must be loaded again after a length check, while
+       a broken chain is not loaded again.
    * - budget_1, budget_2
      - 66-bit segments everywhere, 150 random records in four passes.
    * - budget_mixed

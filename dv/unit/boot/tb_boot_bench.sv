@@ -15,6 +15,8 @@ module tb_boot_bench
 );
 
   localparam int BOOT_TIMEOUT = 200_000;
+  localparam int STORE_RECORDS = 80;
+  localparam int START_FREE = 9;  // the load may start with this many places free
 
   // A variable loop bound keeps the per-cluster model loops rolled up, which
   // keeps the compile short at 32 clusters.
@@ -152,6 +154,7 @@ module tb_boot_bench
   bit chain_open[N_CLUSTERS];
   int shifts[N_CLUSTERS];
   bit [15:0] last_out[N_CLUSTERS];
+  bit data_one[N_CLUSTERS];  // a 1 left the chain among out-stream bits 0 to L-1
   bit chain_q[N_CLUSTERS][$];
   bit updated[N_CLUSTERS];
   bit marker_ok[N_CLUSTERS];
@@ -238,6 +241,7 @@ module tb_boot_bench
           if (broken[c]) out = 1'b0;
           if (opens[c] == 1 && shifts[c] == 0) first_at[c] = now;
           last_out[c] = {out, last_out[c][15:1]};
+          if (out && shifts[c] < open_len[c]) data_one[c] = 1'b1;
           if (paced[c] && shifts[c] != 0 && shifts[c] < open_len[c] + MARKER_W && now - last_shift_at[c] != 2)
             pace_ok[c] = 1'b0;
           last_shift_at[c] = now;
@@ -295,6 +299,7 @@ module tb_boot_bench
             paced[c] = cmd_q[c] == LCH_OPEN_PACED;
             if (opens[c] == 1) first_paced[c] = paced[c];
             pace_ok[c] = 1'b1;
+            data_one[c] = 1'b0;
             check_ok[c] = paced[c] ||
                 (!broken[c] && stuck_mem[c] < 0 && phys_len[c] == open_len[c]);
             cmd_marker_ok[c] <= check_ok[c];
@@ -305,8 +310,8 @@ module tb_boot_bench
             closes[c]++;
           end else begin
             chain_open[c] = 1'b0;
-            if (shifts[c] == open_len[c] + MARKER_W && last_out[c] == CHAIN_MARKER && check_ok[c] &&
-                pace_ok[c]) begin
+            if (shifts[c] == open_len[c] + MARKER_W && last_out[c] == CHAIN_MARKER && !data_one[c] &&
+                check_ok[c] && pace_ok[c]) begin
               cmd_marker_ok[c] <= 1'b1;
               marker_ok[c] = 1'b1;
               updated[c]   = 1'b1;
@@ -368,6 +373,7 @@ module tb_boot_bench
   int expect_found;
   int expect_bad;
   int expect_applied;
+  int expect_spares;  // distinct spares named by valid passes
   int boot_cycles;
   int reset_at;  // cycle after reset release for a mid-boot reset, -1 never
   int reset_len;
@@ -448,11 +454,17 @@ module tb_boot_bench
     plans.push_back(plan);
   endfunction
 
+  function automatic string spare_name(boot_record_t r);
+    return $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
+  endfunction
+
   function automatic void build_expectation();
+    bit named_spare[string];
     image = new();
     expect_found = 0;
     expect_bad = 0;
     expect_applied = 0;
+    expect_spares = 0;
     records_total = 0;
     foreach (expect_state[c, m]) begin
       for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
@@ -476,6 +488,8 @@ module tb_boot_bench
         records_total++;
         if (!layout.loadable(r)) continue;
         expect_applied++;
+        if (!named_spare.exists(spare_name(r))) expect_spares++;
+        named_spare[spare_name(r)] = 1'b1;
         if (r.col) begin
           expect_state[r.cluster][r.mem].col_en[r.spare]  = 1'b1;
           expect_state[r.cluster][r.mem].col_bit[r.spare] = r.addr & 8'hFF;
@@ -615,6 +629,19 @@ module tb_boot_bench
         end
       end
     end
+
+    // Single load
+    // While the store keeps more than START_FREE places free the load waits
+    // for every record, so none can be late and no chain is loaded twice,
+    // however slow the array.
+    if (expect_spares < STORE_RECORDS - START_FREE) begin
+      single_loads++;
+      for (int c = 0; c < clusters; c++)
+      if (!lost[c])
+        check(opens[c] == 1, $sformatf(
+              "cluster %0d opened %0d times with %0d spares named, all of them stored before the start",
+              c, opens[c], expect_spares));
+    end
   endtask
 
   function automatic void default_links(int stages);
@@ -661,6 +688,7 @@ module tb_boot_bench
   // Each test only prepares a case, and one loop runs and checks them all.
   int victim;
   int reloads;  // healthy chains loaded a second time
+  int single_loads;  // boots whose records all fit the store before the start
   int budget_cycles = 6000;
 
   function automatic void setup_random(int n);
@@ -759,8 +787,8 @@ module tb_boot_bench
     foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
   endfunction
 
-  // A slow fuse array makes chains lose their pace, so their loads fail and
-  // are loaded again after a length check. A faulty chain is never updated.
+  // Slow fuse arrays with up to 90 spares named. A chain loses its pace only
+  // when records overflow the store, and a faulty chain is never updated.
   function automatic void setup_paced(int n);
     layout.widest_types();
     random_links();
@@ -1186,6 +1214,7 @@ module tb_boot_bench
     runs = 0;
     worst_cycles = 0;
     reloads = 0;
+    single_loads = 0;
     rst_n = 1'b0;
     layout = new(N_CLUSTERS, N_MEMS, TYPE_MAP);
     image = new();
@@ -1340,6 +1369,11 @@ module tb_boot_bench
     if (name == "paced" && runs != 0 && LABEL == "full") begin
       check(reloads != 0, "no paced load had to be repeated, so the second load went untried");
       $display("%s paced: %0d healthy chains loaded a second time", LABEL, reloads);
+    end
+    if (name == "paced" && runs != 0 && LABEL == "small") begin
+      check(single_loads != 0, "no slow-array boot had all its records stored before the start");
+      $display("%s paced: %0d of %0d boots checked for a single load, %0d healthy chains loaded twice",
+               LABEL, single_loads, runs, reloads);
     end
 
     if (runs != 0)
