@@ -1198,6 +1198,17 @@ module tb_boot_bench
       end
       default: ;
     endcase
+
+    // Widest chains, and the 25 clusters of the review cases
+    if (name == "budget_pr2" || name == "budget_pr3a" || name == "budget_pr3b" ||
+        name == "budget_one_cluster" || name == "budget_four_passes")
+      for (int c = 0; c < clusters; c++)
+      check(layout.chain_len(c) == 2112, $sformatf(
+            "cluster %0d chain of %0d bits, expected 2,112", c, layout.chain_len(c)));
+    if (name == "budget_pr2" || name == "budget_pr3a" || name == "budget_pr3b")
+      check(cluster_seen.sum() with (int'(item)) == 25, $sformatf(
+            "records in %0d clusters, expected 25", cluster_seen.sum() with (int'(item))));
+
     if (name == "budget_four_passes" || name == "budget_pr3a" || name == "budget_pr3b")
       $display("%s %s: %0d rewritten spares, records at offsets up to %0d", LABEL, name, rewrites,
                widest_offset);
