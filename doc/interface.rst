@@ -679,7 +679,7 @@ A live cluster never meets the time-out, for these reasons.
 - It answers a result read or chain command within LINK_WAIT_MAX (4,400)
   cycles of the port taking it. The longest answer is that of an OPEN_ALL
   or OPEN_NEW of the longest chain. It is shorter than the whole access in
-  the wait-state table of `Registers`_, which also holds the hub's length
+  the wait-state table of `Registers <register map_>`_, which also holds the hub's length
   pass and the marker's round trip. We take that access with a length check
   of 2L + 30 cycles, twice the present one, so the bound still holds if the
   check grows. That is N_MEMS + 2L + 93 + 2(Sd + Su) cycles, or 4,365 at
@@ -2053,6 +2053,8 @@ and MIX_B are the two shapes where first-come group forming misses the target
 (3T and 8T).
 
 
+.. _register map:
+
 Registers
 ---------
 
@@ -2562,14 +2564,21 @@ progress is lost. The TAP keeps running on tck, and its requests wait (see
 `TAP`_).
 
 A transfer whose setup phase is in the first cycle after rst_n rises is
-served normally. Every link starts as not ready, so a chain write or RESULT
-read is refused with ERR_LINK and START with ERR_LINK until LINK_READY shows
-every cluster. With no stages and the cluster out of reset, a link is ready
-about LINK_DRAIN + 10 + Sd + Su cycles after the hub's reset ends. In a build with
-fuses the boot loader starts at once and waits for every link, so START and
-writes to locked registers are refused until it ends. In a build without
-fuses nothing runs, and the collars stay busy until software loads the
-chains and writes CTRL.RELEASE.
+served normally. Every link starts as not ready, and a RESULT read is refused
+with ERR_LINK until LINK_READY shows its cluster. With no stages and the
+cluster out of reset, a link is ready about LINK_DRAIN + 10 + Sd + Su cycles
+after the hub's reset ends.
+
+In a build without fuses nothing runs. A chain write is refused with
+ERR_LINK until its cluster's link is ready, and START until LINK_READY shows
+every cluster. The collars stay busy until software loads the chains and
+writes CTRL.RELEASE.
+
+In a build with fuses the boot loader starts at once and waits for every
+link. Boot is busy from the first cycle after the reset, and the first row of
+the PSLVERR table that holds decides the code, so until boot ends START gets
+ERR_BUSY, and chain writes and writes to locked registers get PSLVERR
+without a code, even while links are not ready.
 
 Hub reset alone
 ~~~~~~~~~~~~~~~
@@ -2612,7 +2621,7 @@ In both cases it acts as follows.
 
 A RESULT read or chain write sent to a cluster held in reset therefore ends
 with PSLVERR and ERR_LINK once the time-out is reached (its wait states are
-given in `Registers`_), and the APB, REGACC and network accesses behind it
+given in `Registers <register map_>`_), and the APB, REGACC and network accesses behind it
 wait no longer than that. A reset that ends sooner ends the access at its
 UP_HELLO. While the link is down every request for the cluster is refused
 at once, and the port sends DN_SYNC every LINK_RETRY cycles until the
@@ -2670,6 +2679,14 @@ Requests that meet
    * - APB, TAP and network access to one register
      - Served one at a time, APB first, then REGACC, then a network ENABLE
        write. The outcome is that of the order of service.
+   * - Chain access over APB and over REGACC
+     - One chain controller and one cluster selection serve both. A load
+       opened by one requester can be shifted, read, updated or closed by
+       the other, and the accesses act in their order of service.
+   * - NETWORK Update-DR and an ENABLE write served after its Capture-DR
+     - The Update-DR writes ENABLE[c] of every open SIB with the mask in its
+       segment, which is the captured mask when the scan shifted nothing.
+       The earlier write is therefore overwritten (see `NETWORK`_).
    * - Management command and test operation in one cycle
      - Both are carried. The test operation uses the repair state from
        before the command.
@@ -2687,6 +2704,10 @@ Requests that meet
      - Both loads stay open, each with its own state, and CHAIN_CTRL and
        CHAIN_DATA serve the cluster of the last CHAIN_CTRL write. START is
        refused until every open chain has been closed.
+   * - TAP reset while a chain opened over REGACC is open
+     - The chain stays open, because a TAP reset resets nothing in the clk
+       domain. START and PROGRAM stay refused until the chain is updated or
+       closed over APB or REGACC.
    * - Type table write while a chain is open
      - Accepted. The open load keeps the length its OPEN carried, for its
        shifts and for the check of its UPDATE. CHAIN_CTRL.length shows the
@@ -2698,6 +2719,11 @@ Requests that meet
    * - CTRL.RELEASE during a fuse pass
      - Accepted. repair_done rises if it was low, DN_RELEASE goes to every
        ready cluster, and the pass goes on.
+   * - CTRL.RELEASE while a chain is open
+     - Accepted. DN_RELEASE only sets the cluster's repair_done_o, so the
+       load goes on and its UPDATE still applies. The collars leave the busy
+       state with the active repair they hold, so software writes RELEASE
+       after its last UPDATE.
    * - CHAIN_CTRL or CHAIN_DATA write during a run, boot or fuse operation
      - PSLVERR, no effect. Reads are served.
    * - A locked register written during a run, boot or fuse operation
@@ -2706,8 +2732,11 @@ Requests that meet
      - Accepted, used at the next START
    * - START during a boot or fuse operation
      - PSLVERR, ERR_BUSY, nothing starts
+   * - RESULT read during a boot or fuse operation
+     - Served, and returns the record as it stands. A boot or fuse
+       operation refuses only the writes listed in `PSLVERR`_.
    * - ABORT when no run is busy
-     - No effect
+     - No effect and no error, also during a boot or fuse operation
    * - ABORT and a lane finishing in one cycle
      - Either verdict (see `Abort`_)
    * - ERROR cleared in the cycle a new error is recorded
@@ -2726,7 +2755,10 @@ Requests that meet
      - Groups are formed one at a time in the order of `Launch policy`_, and
        the budget holds after every launch
    * - RESULT read during a run
-     - The current record. A memory not finished yet reads NOT_TESTED.
+     - The current record. A memory not finished yet reads NOT_TESTED. This
+       holds from the first read served after the START write, because the
+       DN_CLEAR of that START leaves ahead of the read's DN_RESULT, so no
+       record of the earlier run is returned.
    * - RESULT read and UP_DONE of the same memory
      - The read returns the final record if its DN_RESULT leaves after the
        UP_DONE has arrived. Otherwise either record.
@@ -2750,6 +2782,14 @@ Requests that meet
    * - DIAG_DATA read while the log fills
      - An entry stored while the read waits reads as zero (see `Diagnosis
        log`_)
+   * - Cluster reset while its group sends UP_DIAG
+     - The words still in the cluster's buffer are lost, and an UP_DIAG cut
+       off by the reset is dropped by the hub as a cut-off message (see
+       `Faults`_). Neither is stored in the log or counted. The group ends as
+       in `Cluster reset alone`_.
+   * - Hub reset during a diagnosis run
+     - The log is emptied and its counters are zeroed, and the DN_SYNC that
+       follows drops the words still in the cluster's buffer
    * - Program register written while a link resynchronizes
      - The write is kept in the hub, and the cluster gets the whole program
        once its link is ready
