@@ -219,6 +219,12 @@ real-power check at the collars runs in every test.
        keeps the length of its OPEN), OPEN of a second cluster with the first still open (START
        refused until both are closed, the first load intact), and a RESULT read sent to a
        cluster held in reset for 400 cycles, refused only after the reset ends.
+   * - meet_result_start
+     - small
+     - RESULT reads of every enabled memory queued behind the START of a second run. Each must
+       read NOT_TESTED or the second run's final record, never the first run's, and at least one
+       must find a record of the first run cleared. ENABLE is rewritten during the second run
+       without a refusal or an effect on it, and a third run must use the new mask.
    * - meet_open_group
      - small, small_full
      - OPEN of a cluster that runs a group started by an injected DN_LAUNCH. The cluster answers

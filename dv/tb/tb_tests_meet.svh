@@ -429,6 +429,69 @@ class test_meet_open_group extends tb_link_test;
   endtask
 endclass
 
+// RESULT READS BEHIND A START
+// RESULT reads queued behind the START of a second run never return a record of the first:
+// each reads NOT_TESTED or the second run's final record. An ENABLE write during that run is
+// taken, leaves the run alone and is used by the next START.
+class test_meet_result_start extends tb_link_test;
+  virtual task body();
+    verdict_e earlier[int];
+    bit [31:0] masks[N_CLUSTERS];
+    int dropped;
+    int index[$];
+    longint unsigned previous;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    checked_run();
+    foreach (list[k]) earlier[list[k]] = model.outcome[list[k]/MAX_MEMS][list[k]%MAX_MEMS].verdict;
+
+    masks = env.enables;
+    dropped = list[$urandom_range(list.size() - 1)];
+    masks[dropped/MAX_MEMS][dropped%MAX_MEMS] = 1'b0;
+    previous = env.run_start;
+    fork
+      run_and_check(CTRL_ALL);
+      read_behind_start(previous, earlier, masks);
+    join
+
+    // the third run takes the mask written during the second
+    env.enables = masks;
+    index = list.find_first_index(x) with (x == dropped);
+    list.delete(index[0]);
+    run_and_check(CTRL_ALL);
+  endtask
+
+  task read_behind_start(longint unsigned previous, verdict_e earlier[int], bit [31:0] masks[N_CLUSTERS]);
+    int cleared = 0;
+    bit [31:0] word;
+    bit slverr;
+
+    while (env.run_start == previous) @(env.sys.cb);
+    @(env.sys.cb);
+    foreach (list[k]) begin
+      int num = list[k];
+      mem_result_t seen;
+      mem_result_t final_record = model.outcome[num/MAX_MEMS][num%MAX_MEMS].result;
+      env.apb.access(0, result_addr(num / MAX_MEMS, num % MAX_MEMS), 32'h0, word, slverr);
+      seen = tb_env::as_result(word);
+      env.check(!slverr, $sformatf("RESULT of memory %s read after START got PSLVERR", tb_scoreboard::mem_name(num)));
+      if (seen.verdict == VERDICT_NOT_TESTED) begin
+        if (earlier[num] != VERDICT_NOT_TESTED) cleared++;
+      end else
+        env.check(seen == final_record, $sformatf("memory %s read %s after START, expected NOT_TESTED or %s",
+                                                  tb_scoreboard::mem_name(num), seen.verdict.name(),
+                                                  final_record.verdict.name()));
+    end
+    env.check(cleared != 0, "no RESULT read behind START found a record of the first run cleared");
+
+    for (int c = 0; c < N_CLUSTERS; c++) env.apb.write(REG_ENABLE + 16'(4 * c), masks[c]);
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_BUSY], "the run ended before the ENABLE write, so the case was missed");
+    $display("[%0d] %0d of %0d RESULT reads behind START read NOT_TESTED", cycle, cleared, list.size());
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic tb_test create_meet_test(string name);
   case (name)
@@ -450,6 +513,10 @@ function automatic tb_test create_meet_test(string name);
     end
     "meet_open_group": begin
       test_meet_open_group t = new();
+      return t;
+    end
+    "meet_result_start": begin
+      test_meet_result_start t = new();
       return t;
     end
     "meet_regacc_chain": begin
