@@ -679,8 +679,8 @@ A live cluster never meets the time-out, for these reasons.
 - It answers a result read or chain command within LINK_WAIT_MAX (4,400)
   cycles of the port taking it. The longest answer is that of an OPEN_ALL
   or OPEN_NEW of the longest chain. It is shorter than the whole access in
-  the wait-state table of `Registers <register map_>`_, which also holds the hub's length
-  pass and the marker's round trip. We take that access with a length check
+  the wait-state table of `Registers <register map_>`_, which also holds
+  the hub's length pass and the marker's round trip. We take that access with a length check
   of 2L + 30 cycles, twice the present one, so the bound still holds if the
   check grows. That is N_MEMS + 2L + 93 + 2(Sd + Su) cycles, or 4,365 at
   N_MEMS = 32, L = 2,112 and four stages each way.
@@ -2621,8 +2621,8 @@ In both cases it acts as follows.
 
 A RESULT read or chain write sent to a cluster held in reset therefore ends
 with PSLVERR and ERR_LINK once the time-out is reached (its wait states are
-given in `Registers <register map_>`_), and the APB, REGACC and network accesses behind it
-wait no longer than that. A reset that ends sooner ends the access at its
+given in `Registers <register map_>`_), and the APB, REGACC and network
+accesses behind it wait no longer than that. A reset that ends sooner ends the access at its
 UP_HELLO. While the link is down every request for the cluster is refused
 at once, and the port sends DN_SYNC every LINK_RETRY cycles until the
 cluster answers after its reset.
@@ -2733,8 +2733,8 @@ Requests that meet
    * - START during a boot or fuse operation
      - PSLVERR, ERR_BUSY, nothing starts
    * - RESULT read during a boot or fuse operation
-     - Served, and returns the record as it stands. A boot or fuse
-       operation refuses only the writes listed in `PSLVERR`_.
+     - Served as at any other time, so it is refused only while its link is
+       not ready. It returns the record as it stands.
    * - ABORT when no run is busy
      - No effect and no error, also during a boot or fuse operation
    * - ABORT and a lane finishing in one cycle
