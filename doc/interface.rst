@@ -3100,7 +3100,7 @@ them, and it never updates a chain, so the soft repair in the active
 registers is never changed by programming. The fuse busy flag and
 FUSE_STATUS.busy rise in the cycle the PROGRAM write is answered and stay
 high until the pass ends. While they are high the controller owns every
-chain port and the fuse pins, and loader reads wait.
+chain port and the fuse pins.
 
 The PROGRAM write itself is refused in the cases below, checked in this
 order. A refused write gets PSLVERR, records its code, starts nothing and
@@ -3562,8 +3562,9 @@ fuse-specific cases are below.
        busy from the first cycle after rst_n rises, so a PROGRAM in the
        first access after a reset is refused.
    * - Loader read and a read or pulse of a pass
-     - Never together. A loader read waits while a pass is busy, and
-       fuse_rd and fuse_pgm are never high in the same cycle.
+     - Never together, because PROGRAM is refused while the loader is
+       busy and a reset stops a pass before the loader starts. fuse_rd and
+       fuse_pgm are never high in the same cycle.
    * - Chain read-out of a pass and a boot load
      - Cannot meet. The chain ports belong to the pass while it is busy and
        to the loader while it is busy.
