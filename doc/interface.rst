@@ -1599,9 +1599,11 @@ when the out-stream check failed. In both cases ERROR records ERR_CHAIN
 write stays selected for CHAIN_DATA and for CHAIN_CTRL reads.
 
 Every command is one APB transfer. A CHAIN_CTRL or CHAIN_DATA write completes
-only when the chain controller has finished the command, so software never
-polls CHAIN_CTRL.busy. The controller spaces its shifts as `Chain stream`_
-requires, and the time between two writes is free. Codes 6 and 7 and an
+only when the chain controller has finished the command. The controller is
+busy only while such a write waits, and the registers serve one access at a
+time, so CHAIN_CTRL.busy reads 0 in every read and software never polls it.
+The controller spaces its shifts as `Chain stream`_ requires, and the time
+between two writes is free. Codes 6 and 7 and an
 absent cluster are refused (see `PSLVERR`_).
 
 The chain controller adds these rules:
@@ -1633,6 +1635,26 @@ The chain controller adds these rules:
 - UPDATE closes the chain whether or not its check passed. It keeps
   the chain controller busy, and its APB write waiting, until every collar
   of the cluster has applied MG_UPDATE.
+- A link restart (a cluster reset or the answer time-out) closes an open
+  load without update and leaves CHAIN_CTRL.error as it was. CHAIN_CTRL.open
+  reads 0 afterwards, and a later UPDATE finds no chain open. A chain write
+  refused at once because the link is not ready does not change error
+  either.
+- A chain write whose link is lost while it waits ends with PSLVERR and
+  ERR_LINK, and ERROR never records ERR_CHAIN for it. If it is an OPEN or
+  UPDATE whose link command the link port took in a cycle before the loss,
+  the port answers that command as refused, so CHAIN_CTRL.error reads 1.
+  Otherwise error keeps its value. For an OPEN that is 0 before its command
+  was taken and the result of its length check during its marker shifts.
+- The loader and the fuse controller have chain ports of their own, and the
+  chain controller stays idle during a boot or a pass. CHAIN_CTRL then reads
+  busy and open as 0, error as the last APB or REGACC chain command left it
+  (0 during the boot that follows a reset), and length as computed from the
+  type table. CHAIN_DATA reads its kept value. Neither shows the outcome of
+  the loader's or the pass's own chain commands, which BOOT_CHAIN_ERR,
+  FUSE_STATUS and LINK_STATUS report.
+- A read sampled in the first N_MEMS + 1 cycles after reset gets
+  CHAIN_CTRL.length 0, because the first sum is not ready yet.
 - An OPEN command while a chain is open starts a new load.
 - An OPEN that the cluster refuses because a group runs there (see
   `Cluster rules`_) opens no load. Its write completes without PSLVERR, and
@@ -2096,6 +2118,14 @@ are the stage counts of the cluster's downstream and upstream link pipes.
    * - Any access while a TAP access is being served
      - The rest of that access in addition
 
+A read returns the state of one cycle, and every field of the word comes
+from that cycle. For a register held in tj_regs it is the last wait state,
+the cycle before PREADY rises (or before the REGACC answer). A fuse or boot
+register is sampled in the cycle the fuse controller takes the request, two
+cycles before PREADY. A RESULT read returns the record as the cluster holds
+it when it decodes the DN_RESULT (see `Cluster timing`_), and the diagnosis
+registers are read as `Reads during capture`_ gives.
+
 A chain write has these wait states. n is the number of data bits the write
 shifts, which for UPDATE are the data bits still missing. The figures
 include the cluster's own answer time (see `Cluster timing`_), and L is the
@@ -2555,7 +2585,8 @@ While rst_n is low everywhere:
   NOT_TESTED
 - every collar holds func_busy_o high, drives its memory port idle and clears
   its active and shadow registers and committed flags
-- link_dn_valid, fuse_rd, fuse_pgm, repair_done and irq are low, and so are
+- link_dn_valid, fuse_rd, fuse_pgm, repair_done and irq are low from the
+  first clk edge of the reset, because they come from flops, and so are
   every cluster's up_valid_o, cmd_o, chain_en_o and repair_done_o
 - the registers return to their reset values
 
@@ -2724,8 +2755,18 @@ Requests that meet
        load goes on and its UPDATE still applies. The collars leave the busy
        state with the active repair they hold, so software writes RELEASE
        after its last UPDATE.
+   * - Functional access and an APB chain load after RELEASE
+     - Neither waits for the other. The collars stay released, and the
+       OPEN and the shifts change only the shadow registers, so the
+       functional port keeps the old repair. With MG_UPDATE on the
+       cluster's cmd_o in cycle t, an access in cycle t+1 or earlier uses
+       the old repair and one in cycle t+2 or later the new one, every spare
+       of every collar changing in the same cycle. The UPDATE write
+       completes after cycle t+2, so an access that starts after its PREADY
+       sees the new repair. A failed UPDATE leaves the old repair.
    * - CHAIN_CTRL or CHAIN_DATA write during a run, boot or fuse operation
-     - PSLVERR, no effect. Reads are served.
+     - PSLVERR, no effect. Reads are served, and `APB chain access`_ gives
+       what they return during a boot or a pass.
    * - A locked register written during a run, boot or fuse operation
      - PSLVERR, no effect. The run keeps the values it started with.
    * - ENABLE written during a run
@@ -3594,16 +3635,19 @@ counts clk.
    * - Reset
      - Outcome for the pass
    * - clk reset
-     - The pass stops at once, fuse_pgm falls and the fuse registers return
-       to their reset values. What was programmed stays in the array. The
-       walk steps over the cut-off pass by its header count, and the pass
-       is invalid unless the CRC over what was written happens to equal
-       the CRC bits already there.
+     - The pass stops at the first clk edge of the reset, where fuse_pgm
+       and fuse_rd fall and the fuse registers return to their reset
+       values. What was programmed stays in the array. A header cut off
+       before its first 1 bit leaves no pass. Otherwise the walk steps over
+       the cut-off pass by the majority count of its header as programmed,
+       and the pass is invalid unless the CRC over what was written happens
+       to equal the CRC bits already there.
    * - Hub reset alone
-     - As for a clk reset. The link start closes the chain that the
-       read-out had open, without update, and the loader then reloads every
-       chain from the array, so the collars lose the new spares of the
-       cut-off pass.
+     - As for a clk reset, because the fuse controller and the loader take
+       the hub's reset. The link start closes any chain a read-out had
+       open, without update, and the loader then reloads every chain from
+       the array. The collars of every chain whose load passes therefore
+       lose the new spares of the cut-off pass.
    * - Cluster reset alone
      - The link goes down as in `Cluster reset alone`_, and the cluster's
        repair state is cleared. A reset that begins before the end of the
@@ -3618,7 +3662,14 @@ counts clk.
        and the pass is programmed valid when it had none. FUSE_STATUS shows
        these outcomes as `Results`_ gives them. A reset after that answer
        leaves the pass valid, and LCH_COMMIT to the cluster is refused with
-       ERR_LINK while its link is down. A reset that begins while a
+       ERR_LINK while its link is down. If the link is ready again when
+       LCH_COMMIT is sent, the cluster accepts it. Its collars hold no
+       enabled spare, because the reset cleared them and neither a run nor
+       an UPDATE can write them during a pass, so MG_COMMIT commits
+       nothing there, and the commit records no error. The loss shows only
+       in the cluster's LINK_FAULT bit and the ERR_LINK that the reset
+       records, and the cluster's collars stay busy until its repairs are
+       loaded again and RELEASE is written. A reset that begins while a
        read-out's LCH_CLOSE commands are answered can give the outcome on
        either side.
    * - Link pipe reset
