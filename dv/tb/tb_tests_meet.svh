@@ -429,6 +429,559 @@ class test_meet_open_group extends tb_link_test;
   endtask
 endclass
 
+// FUSE PASS MEETING RESETS
+class tb_meet_fuse_test extends tb_fuse_test;
+  localparam int PULSE = 20;
+  int target;  // cluster that gets reset
+  tj_fuse_record_t records[$];
+  int start;  // first bit of the pass
+  int passes_before;
+  longint unsigned from;
+  bit [tb_fuse_pkg::FUSE_BITS-1:0] held;
+
+  // A run whose new spares the pass will program. Returns 0 when the setup has nothing to
+  // program, which is a failure of the test.
+  task run_new_spares(output bit ok);
+    int list[$];
+    require_fuse(ok);
+    if (!ok) return;
+    wait_boot();
+    new_store();
+    standard_setup();
+    set_pulse_width(PULSE);
+    process::self().srandom(env.seed);
+    small_memories(list);
+    env.enable_only(list);
+    foreach (list[k]) random_faults(list[k]);
+    run_and_check(CTRL_ALL);
+    model.pass_records(records);
+    ok = records.size() != 0;
+    if (!ok) env.fail("no repairs to program");
+  endtask
+
+  // Records of the model's enabled spares that are not yet committed.
+  function void waiting_records(ref tj_fuse_record_t out[$]);
+    repair_state_t waiting[int];
+    foreach (env.active[num]) waiting[num] = state_new_only(env.active[num]);
+    store.records_of(waiting, out);
+  endfunction
+
+  function int records_in(tj_fuse_record_t list[$], int cluster);
+    int count = 0;
+    foreach (list[k]) if (list[k].cluster == cluster) count++;
+    return count;
+  endfunction
+
+  function void mark_start();
+    store.walk();
+    passes_before = store.passes.size();
+    start = store.next_free;
+    held = tb_fuse_pkg::contents;
+    from = cycle;
+    tb_fuse_pkg::clear_logs();
+    tb_link_pkg::clear_logs();
+  endfunction
+
+  // LINK LOGS
+  // Chain commands to a cluster, at the hub's pins, and the cluster's answers at the hub's input.
+  function void chain_commands(int cluster, link_chain_e cmd, ref longint unsigned cycles[$]);
+    tb_link_pkg::tb_message_t seen[$];
+    cycles.delete();
+    tb_link_pkg::messages(tb_link_pkg::down_log[cluster], seen);
+    foreach (seen[k])
+      if (seen[k].op == int'(DN_CHAIN)) begin
+        dn_chain_t command = dn_chain_t'(seen[k].payload[$bits(dn_chain_t)-1:0]);
+        if (command.cmd == cmd) cycles.push_back(seen[k].cycle - longint'(env.stages_down(cluster)));
+      end
+  endfunction
+
+  function void chain_answers(int cluster, link_chain_e cmd, ref longint unsigned cycles[$]);
+    tb_link_pkg::tb_message_t seen[$];
+    cycles.delete();
+    tb_link_pkg::messages(tb_link_pkg::up_log[cluster], seen);
+    foreach (seen[k])
+      if (seen[k].op == int'(UP_CHAIN)) begin
+        up_chain_t answer = up_chain_t'(seen[k].payload[$bits(up_chain_t)-1:0]);
+        if (answer.cmd == cmd) cycles.push_back(seen[k].cycle);
+      end
+  endfunction
+
+  // Waits at falling edges until count commands (or answers) of one kind have been seen.
+  task wait_chain(bit answer, int cluster, link_chain_e cmd, int count, int limit, output bit seen);
+    longint unsigned cycles[$];
+    seen = 0;
+    repeat (limit) begin
+      @(negedge env.links.clk);
+      if (answer) chain_answers(cluster, cmd, cycles);
+      else chain_commands(cluster, cmd, cycles);
+      if (cycles.size() >= count) begin
+        seen = 1;
+        return;
+      end
+    end
+    env.fail($sformatf("%0d of %0d %s %s for cluster %0d within %0d cycles", cycles.size(), count, cmd.name(),
+                       answer ? "answers" : "commands", cluster, limit));
+  endtask
+
+  task wait_pass_end(output bit [31:0] status, input int limit = 400_000);
+    longint unsigned stop = cycle + limit;
+    do begin
+      env.idle(40);
+      env.apb.read(REG_FUSE_STATUS, status);
+    end while (status[0] && cycle < stop);
+    env.check(!status[0], $sformatf("program pass still busy after %0d cycles", limit));
+  endtask
+
+  task wait_links();
+    int waited = 0;
+    while (!tb_link_pkg::all_ready(N_CLUSTERS) && waited++ < 20_000) @(env.sys.cb);
+    env.check(tb_link_pkg::all_ready(N_CLUSTERS), "links not ready again after the reset");
+    env.idle(200);
+  endtask
+
+  task expect_faults(bit [31:0] mask, string what);
+    bit [31:0] word;
+    env.apb.read(REG_LINK_FAULT, word);
+    env.check(word == mask, $sformatf("LINK_FAULT 0x%08h after %s, expected 0x%08h", word, what, mask));
+  endtask
+
+  // EXPECTED PASSES
+  // Header of count n, the records given, zero records up to n, and the CRC of those bits or
+  // its complement.
+  static function void pass_stream(int count, tj_fuse_record_t written[$], bit complement, ref bit stream[$]);
+    bit [31:0] header = tj_fuse_model::header_of(count);
+    bit [15:0] crc;
+    stream.delete();
+    for (int i = 0; i < 32; i++) stream.push_back(header[i]);
+    for (int k = 0; k < count; k++) begin
+      bit [23:0] w = k < written.size() ? tj_fuse_model::record_word(written[k]) : 24'h0;
+      for (int j = 0; j < 24; j++) stream.push_back(w[j]);
+    end
+    crc = tj_fuse_model::crc16(stream);
+    if (complement) crc = ~crc;
+    for (int i = 0; i < 16; i++) stream.push_back(crc[i]);
+  endfunction
+
+  // The array must hold the earlier image with this pass placed at start, and the pulses since
+  // the PROGRAM must be exactly its 1 bits.
+  function void check_written(bit stream[$], string when);
+    store.image = held;
+    store.place(start, stream);
+    store.walk();
+    check_image(when);
+    check_pulses(start, stream, from, when);
+  endfunction
+
+  function void check_status(bit [31:0] status, bit error, bit refused, int count, string when);
+    env.check(status[1] && status[2] == error && status[3] == refused && int'(status[6:4]) == passes_before &&
+              int'(status[28:16]) == start && (count < 0 || int'(status[15:8]) == count),
+              $sformatf("%s: FUSE_STATUS 0x%08h, expected done, error %0d, refused %0d, %0d passes, next free bit %0d%s",
+                        when, status, error, refused, passes_before, start,
+                        count < 0 ? "" : $sformatf(", %0d records", count)));
+  endfunction
+
+  // Every repair port against the test's active states.
+  function void check_ports(string when);
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) begin
+        int num = tb_env::number(c, m);
+        env.check(env.port_state(num) == tb_env::spares_only(env.active_of(num)),
+                  $sformatf("%s: memory %s repair port%s, expected%s", when, tb_scoreboard::mem_name(num),
+                            tb_env::state_text(env.port_state(num)), tb_env::state_text(env.active_of(num))));
+      end
+  endfunction
+
+  // Committed flags as an OPEN_NEW read shows them: none left where expected.
+  task check_uncommitted(int cluster, bit expect_new, string when);
+    repair_state_t seen[int];
+    repair_state_t none[int];
+    bit any = 0;
+    env.chain_transfer(cluster, 1, none, 0, seen);
+    foreach (seen[num]) if (seen[num] != '0) any = 1;
+    env.check(any == expect_new, $sformatf("%s: cluster %0d %s new spares on an OPEN_NEW read", when, cluster,
+                                           any ? "still has" : "has no"));
+  endtask
+
+  // Reboot from the array and compare every repair register with the union of its valid passes.
+  task reboot_and_check(string when);
+    bit done;
+    repair_state_t merged[int];
+    boot(done);
+    if (!done) return;
+    check_boot_status();
+    store.merge(merged);
+    check_registers(merged, when, '{target});
+  endtask
+
+  // An access whose setup phase is in the cycle after the calling edge.
+  task access_now(bit write, bit [15:0] addr, bit [31:0] data, output bit [31:0] rdata, output bit slverr);
+    virtual tb_apb_if vif = env.apb.vif;
+    int waits = 0;
+    env.apb.bus.get();
+    vif.psel <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite <= write;
+    vif.paddr <= addr;
+    vif.pwdata <= data;
+    vif.pstrb <= write ? 4'hF : 4'h0;
+    @(vif.cb);
+    vif.penable <= 1'b1;
+    do begin
+      @(vif.cb);
+      waits++;
+    end while (vif.cb.pready !== 1'b1 && waits < 2000);
+    env.check(vif.cb.pready === 1'b1, $sformatf("no PREADY for the access to 0x%04h just after a reset", addr));
+    rdata = vif.cb.prdata;
+    slverr = vif.cb.pslverr;
+    vif.psel <= 1'b0;
+    vif.penable <= 1'b0;
+    env.apb.bus.put();
+  endtask
+endclass
+
+// HUB RESET DURING A PASS
+// The hub alone is reset inside a record pulse. The pulse must end at once, what was blown
+// must be a prefix of the pass's 1 bits, the fuse registers must read their reset values, and
+// the loader must reload every chain from the array, so the new spares are lost. A second run
+// and pass then start behind the cut pass by its header count.
+class test_meet_hub_reset_pass extends tb_meet_fuse_test;
+  virtual task body();
+    bit ok;
+    bit done;
+    bit stream[$];
+    bit prefix[$];
+    int ones[$];
+    int cut_pulse;
+    int pulsed;
+    longint unsigned reset_at;
+    bit [31:0] word;
+    tj_fuse_record_t later[$];
+    tb_fuse_pkg::pulse_t last;
+
+    run_new_spares(ok);
+    if (!ok) return;
+    target = N_CLUSTERS - 1;
+    tj_fuse_model::encode(records, stream);
+    foreach (stream[k]) if (stream[k]) ones.push_back(k);
+    for (int k = 0; k < 32; k++) if (stream[k]) cut_pulse++;
+    cut_pulse = $urandom_range(cut_pulse, ones.size() - 2);
+    mark_start();
+
+    // reset inside pulse number cut_pulse
+    fork
+      env.apb.write(REG_FUSE_CTRL, 32'h1);
+      begin
+        while (tb_fuse_pkg::pulses.size() < cut_pulse || !tb_fuse_pkg::pulse_active) @(env.sys.cb);
+        env.idle($urandom_range(1, PULSE - 3));
+        tb_fuse_pkg::check_width = 0;
+        env.drive_reset(BLOCK_HUB, 0, 1'b0);
+        reset_at = cycle + 1;
+        env.idle(3);
+        env.drive_reset(BLOCK_HUB, 0, 1'b1);
+      end
+    join
+    $display("[%0d] hub reset from cycle %0d, inside pulse %0d of %0d, bit %0d", cycle, reset_at, cut_pulse,
+             ones.size(), start + ones[cut_pulse]);
+
+    // the cut pulse ends at once, the others kept their width
+    env.idle(4);
+    tb_fuse_pkg::check_width = 1;
+    pulsed = tb_fuse_pkg::pulses_between(from, cycle);
+    env.check(pulsed == cut_pulse + 1, $sformatf("%0d pulses up to the hub reset, expected %0d", pulsed,
+                                                 cut_pulse + 1));
+    if (pulsed != cut_pulse + 1) return;
+    last = tb_fuse_pkg::pulses[$];
+    env.check(last.start + longint'(last.length) <= reset_at + 1,
+              $sformatf("pulse on bit %0d began in cycle %0d and lasted %0d cycles, hub reset from cycle %0d",
+                        last.addr, last.start, last.length, reset_at));
+    foreach (tb_fuse_pkg::pulses[p])
+      if (p < tb_fuse_pkg::pulses.size() - 1 && tb_fuse_pkg::pulses[p].start >= from)
+        env.check(tb_fuse_pkg::pulses[p].length == PULSE, $sformatf("pulse on bit %0d lasted %0d cycles",
+                                                                      tb_fuse_pkg::pulses[p].addr,
+                                                                      tb_fuse_pkg::pulses[p].length));
+
+    // what was blown stays
+    foreach (stream[k]) prefix.push_back(stream[k] && k <= ones[cut_pulse]);
+    check_written(prefix, "pass cut by a hub reset");
+    env.check(store.passes.size() == passes_before + 1 && store.passes[$].start == start &&
+              store.passes[$].count == records.size(), "the cut pass does not walk by its header count");
+
+    // registers back at reset, then the reload
+    env.apb.read(REG_FUSE_STATUS, word);
+    env.check(word[28:0] == 0, $sformatf("FUSE_STATUS 0x%08h after a hub reset, expected the reset value", word));
+    env.apb.read(REG_FUSE_PULSE, word);
+    env.check(word == 100, $sformatf("FUSE_PULSE %0d after a hub reset, expected 100", word));
+    env.apb.read(REG_FUSE_ERR_ADDR, word);
+    env.check(word == 0, $sformatf("FUSE_ERR_ADDR 0x%08h after a hub reset", word));
+    env.apb.read(REG_FUSE_ERR_COUNT, word);
+    env.check(word == 0, $sformatf("FUSE_ERR_COUNT 0x%08h after a hub reset", word));
+    release_cycle = reset_at + 3;
+    wait_repair_done(4 * BOOT_LIMIT, done);
+    if (!done) return;
+    restore_setup();
+    check_boot_status();
+    begin
+      repair_state_t merged[int];
+      store.merge(merged);
+      check_registers(merged, "boot after a hub reset during a pass", '{0, target});
+    end
+
+    // the next pass goes behind the cut one
+    run_and_check(CTRL_ALL);
+    waiting_records(later);
+    program_expecting_success(later, "pass after the cut one");
+    commit_all();
+    reboot_and_check("reboot after the pass behind the cut one");
+  endtask
+endclass
+
+// CLUSTER RESET DURING A PASS
+// One cluster alone is reset at the stage of the pass that +case names:
+//   walk      during the walk, the link up again before the count read-out opens the chains
+//   count     during the count read-out's shifts, so the pass is refused with ERR_LINK
+//   header    during the header's pulses, the link up again before the second read-out
+//   records   during the record pulses, so the complement CRC is blown with ERR_LINK
+//   closed    after the second read-out's LCH_CLOSE answers, held until the pass has ended
+class test_meet_cluster_reset_pass extends tb_meet_fuse_test;
+  string stage = "count";
+
+  virtual task body();
+    bit ok;
+    bit seen;
+    bit [31:0] status;
+    bit stream[$];
+    longint unsigned reset_at;
+    longint unsigned opens[$];
+    longint unsigned closes[$];
+    tj_fuse_record_t others[$];
+    int counted;
+    int losses;
+    int other;
+
+    void'($value$plusargs("case=%s", stage));
+    run_new_spares(ok);
+    if (!ok) return;
+
+    // the reset cluster must have records for the cases whose outcome depends on them
+    target = records_in(records, N_CLUSTERS - 1) != 0 ? N_CLUSTERS - 1 : 0;
+    if (records_in(records, target) == 0 || records_in(records, target) == records.size()) begin
+      env.fail($sformatf("the run gave %0d records, none or all in one cluster", records.size()));
+      return;
+    end
+    foreach (records[k]) if (records[k].cluster != target) others.push_back(records[k]);
+
+    // A long walk for the walk case: three earlier passes that the collars never loaded.
+    if (stage == "walk") begin
+      record_passes(90, 3, "meet_cluster_reset_pass");
+      preset(store.image);
+    end
+    mark_start();
+    counted = records.size();
+    losses = tb_link_pkg::link_losses[target];
+    other = target == 0 ? 1 : 0;
+
+    fork
+      env.apb.write(REG_FUSE_CTRL, 32'h1);
+      begin
+        case (stage)
+          "walk": while (tb_fuse_pkg::reads.size() == 0) @(env.sys.cb);
+          "count": begin
+            wait_chain(1, target, LCH_OPEN_NEW, 1, 20_000, seen);
+            env.idle($urandom_range(4, 40));
+          end
+          "header": while (tb_fuse_pkg::pulses.size() == 0 && !tb_fuse_pkg::pulse_active) @(env.sys.cb);
+          "records": begin
+            while (tb_fuse_pkg::pulses.size() == 0 || tb_fuse_pkg::pulses[$].addr < start + 32 + 24) @(env.sys.cb);
+            env.idle($urandom_range(0, 2 * PULSE));
+          end
+          "closed": begin
+            for (int c = 0; c < N_CLUSTERS; c++) wait_chain(1, c, LCH_CLOSE, 2, 400_000, seen);
+            env.idle(1);
+          end
+          default: env.fail($sformatf("unknown case %s", stage));
+        endcase
+        reset_at = cycle + 1;
+        env.drive_reset(BLOCK_CLUSTER, target, 1'b0);
+        if (stage == "closed") begin
+          // held through the LCH_COMMIT, which must time out
+          env.idle(4);
+          wait_pass_end(status);
+        end else env.idle(3);
+        env.drive_reset(BLOCK_CLUSTER, target, 1'b1);
+      end
+    join
+    $display("[%0d] %s: cluster %0d reset from cycle %0d, %0d records, %0d of them in that cluster", cycle, stage,
+             target, reset_at, records.size(), records_in(records, target));
+
+    // The header case clears ERROR once the link is back, so the pass's own code shows.
+    if (stage == "header") begin
+      int waited = 0;
+      while ((tb_link_pkg::link_losses[target] == losses || !tb_link_pkg::ready[target]) && waited++ < 20_000)
+        @(env.sys.cb);
+      chain_commands(target, LCH_OPEN_NEW, opens);
+      env.check(opens.size() == 1, $sformatf("the second read-out opened cluster %0d before its link was up again",
+                                             target));
+      env.apb.read(REG_FUSE_STATUS, status);
+      env.check(status[0] && tb_fuse_pkg::pulses.size() != 0 && tb_fuse_pkg::pulses[$].addr < start + 32,
+                "the header was programmed before the link was up again, so the case cannot be made");
+      env.apb.write(REG_ERROR, 32'h0);
+    end
+    if (stage != "closed") wait_pass_end(status);
+
+    // outcome of each stage
+    case (stage)
+      "walk": begin
+        chain_commands(target, LCH_OPEN_NEW, opens);
+        env.check(opens.size() >= 1 && opens[0] >= tb_link_pkg::ready_since[target] + 4,
+                  $sformatf("count read-out opened cluster %0d in cycle %0d, its link was ready from cycle %0d",
+                            target, opens.size() ? opens[0] : 0, tb_link_pkg::ready_since[target]));
+        check_status(status, 0, 0, others.size(), "reset in the walk");
+        pass_stream(others.size(), others, 0, stream);
+        check_written(stream, "reset in the walk");
+        env.check(store.passes[$].valid, "the pass does not decode as valid");
+        check_error(ERR_LINK, "a cluster reset in the walk");
+        commit_all();
+        check_ports("after the pass");
+        check_uncommitted(other, 0, "reset in the walk");
+      end
+      "count": begin
+        chain_commands(target, LCH_CLOSE, closes);
+        env.check(closes.size() == 0 || closes[0] > reset_at, "the cluster was reset after the count read-out");
+        check_status(status, 1, 1, -1, "reset in the count read-out");
+        env.check(tb_fuse_pkg::pulses_between(from, cycle) == 0 && tb_fuse_pkg::contents == held,
+                  "bits blown by a pass refused in its count read-out");
+        check_error(ERR_LINK, "a cluster reset in the count read-out");
+        check_ports("after the refused pass");
+        check_uncommitted(other, 1, "pass refused");
+        wait_links();
+        waiting_records(others);
+        program_expecting_success(others, "pass after the refused one");
+        commit_all();
+      end
+      "header": begin
+        check_status(status, 1, 0, counted, "reset in the header");
+        pass_stream(counted, others, 1, stream);
+        check_written(stream, "reset in the header");
+        check_error(ERR_CHAIN, "a cluster reset in the header, link up again");
+        check_ports("after the pass");
+        check_uncommitted(other, 1, "pass with a count changed");
+      end
+      "records": begin
+        int prefix = -1;
+        chain_answers(target, LCH_CLOSE, closes);
+        env.check(closes.size() < 2 || closes[1] > reset_at,
+                  "the second read-out was closed before the reset, so the case cannot be made");
+        check_status(status, 1, 0, counted, "reset in the records");
+        for (int k = 0; k <= counted && prefix < 0; k++) begin
+          tj_fuse_record_t written[$];
+          bit candidate[$];
+          for (int r = 0; r < k; r++) written.push_back(records[r]);
+          pass_stream(counted, written, 1, candidate);
+          store.image = held;
+          store.place(start, candidate);
+          if (store.image == tb_fuse_pkg::contents) begin
+            prefix = k;
+            stream = candidate;
+          end
+        end
+        env.check(prefix >= 0, "the array holds no header, prefix of records, zero records and complement CRC");
+        if (prefix >= 0) begin
+          $display("[%0d] %0d of %0d records written before the cut", cycle, prefix, counted);
+          check_written(stream, "reset in the records");
+        end
+        check_error(ERR_LINK, "a cluster reset in the records");
+        check_ports("after the pass");
+        check_uncommitted(other, 1, "pass cut in the records");
+      end
+      "closed": begin
+        check_status(status, 1, 0, counted, "reset after the second read-out");
+        pass_stream(counted, records, 0, stream);
+        check_written(stream, "reset after the second read-out");
+        env.check(store.passes[$].valid, "the pass does not decode as valid");
+        check_error(ERR_LINK, "a cluster held in reset at LCH_COMMIT");
+        commit_all();
+        check_ports("after the pass");
+        check_uncommitted(other, 0, "reset after the second read-out");
+      end
+      default: ;
+    endcase
+    if (env.failures != 0) return;
+
+    // every reset cluster comes back, and the array boots to its valid passes
+    wait_links();
+    expect_faults(32'(1) << target, $sformatf("a reset of cluster %0d", target));
+    reboot_and_check($sformatf("reboot after a cluster reset in the %s", stage));
+  endtask
+endclass
+
+// PROGRAM IN THE FIRST ACCESS AFTER A RESET
+// The loader is busy from the first cycle after reset, so PROGRAM written with its setup phase
+// in that cycle is refused with ERR_BUSY, after a chip reset and after a hub reset alone. The
+// boot must go on as if it had not been written, and a later PROGRAM is taken.
+class test_meet_program_first extends tb_meet_fuse_test;
+  virtual task body();
+    bit ok;
+    bit done;
+    int list[$];
+    tj_fuse_record_t later[$];
+    repair_state_t merged[int];
+
+    require_fuse(ok);
+    if (!ok) return;
+    wait_boot();
+    process::self().srandom(env.seed);
+    new_store();
+    record_passes(40, 2, "meet_program_first");
+    preset(store.image);
+    store.merge(merged);
+    target = 0;
+
+    for (int round = 0; round < 2; round++) begin
+      bit [31:0] word;
+      bit slverr;
+      string what = round == 0 ? "a chip reset" : "a hub reset alone";
+      tb_fuse_pkg::clear_logs();
+      if (round == 0) begin
+        env.sys.rst_n <= 1'b0;
+        env.active.delete();
+      end else env.drive_reset(BLOCK_HUB, 0, 1'b0);
+      env.idle(4);
+      if (round == 0) env.sys.rst_n <= 1'b1;
+      else env.drive_reset(BLOCK_HUB, 0, 1'b1);
+      release_cycle = cycle;
+      access_now(1, REG_FUSE_CTRL, 32'h1, word, slverr);
+      env.check(slverr, $sformatf("PROGRAM in the first access after %s was not refused", what));
+      env.apb.read(REG_FUSE_STATUS, word);
+      env.check(word == 0, $sformatf("FUSE_STATUS 0x%08h after the refused PROGRAM, expected 0", word));
+      wait_repair_done(4 * BOOT_LIMIT, done);
+      if (!done) return;
+      restore_setup();
+      env.check(tb_fuse_pkg::pulses.size() == 0, $sformatf("%0d pulses after %s", tb_fuse_pkg::pulses.size(), what));
+      env.apb.read(REG_FUSE_STATUS, word);
+      env.check(word == 0, $sformatf("FUSE_STATUS 0x%08h after the boot, expected 0", word));
+      env.apb.read(REG_BOOT_STATUS, word);
+      env.check(!word[0] && word[1] && !word[2] && int'(word[6:4]) == store.passes.size() &&
+                int'(word[31:16]) == store.applied_records(),
+                $sformatf("BOOT_STATUS 0x%08h after %s, expected done with %0d passes and %0d records", word, what,
+                          store.passes.size(), store.applied_records()));
+      check_error(ERR_BUSY, $sformatf("PROGRAM in the first access after %s", what));
+      check_registers(merged, $sformatf("boot after %s", what), '{round});
+    end
+
+    // a PROGRAM after the boot is taken
+    standard_setup();
+    set_pulse_width(PULSE);
+    small_memories(list);
+    env.enable_only(list);
+    foreach (list[k]) random_faults(list[k]);
+    run_and_check(CTRL_ALL);
+    waiting_records(later);
+    program_expecting_success(later, "PROGRAM after the boot");
+    commit_all();
+    reboot_and_check("reboot after the pass");
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic tb_test create_meet_test(string name);
   case (name)
@@ -454,6 +1007,18 @@ function automatic tb_test create_meet_test(string name);
     end
     "meet_regacc_chain": begin
       test_meet_regacc_chain t = new();
+      return t;
+    end
+    "meet_hub_reset_pass": begin
+      test_meet_hub_reset_pass t = new();
+      return t;
+    end
+    "meet_cluster_reset_pass": begin
+      test_meet_cluster_reset_pass t = new();
+      return t;
+    end
+    "meet_program_first": begin
+      test_meet_program_first t = new();
       return t;
     end
     default: return null;
