@@ -310,6 +310,10 @@ package tb_tests_pkg;
           test_diag_live t = new();
           test = t;
         end
+        "diag_capture": begin
+          test_diag_capture t = new();
+          test = t;
+        end
         "abort_diag": begin
           test_abort_diag t = new();
           test = t;
