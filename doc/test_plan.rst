@@ -234,6 +234,24 @@ real-power check at the collars runs in every test.
        loaded spares in cluster 0 and the model's elsewhere. A PROGRAM written after the UPDATE
        must then program the model's records, with RELEASE written during the pass. A chain
        opened over REGACC refuses START from APB and from REGACC until it is closed.
+   * - meet_hub_reset_pass, meet_cluster_reset_pass, meet_program_first
+     - small_full
+     - Resets of one domain during a program pass, at 0 and 4 stages. The hub is reset inside a
+       record pulse. The pulse must end by the cycle after the reset begins, the array must hold
+       exactly the pass's 1 bits up to the cut bit, the fuse registers must read their reset
+       values, and the reload must give every repair register the model's union of valid passes.
+       A second pass must then start behind the cut one by its header count. One cluster is reset
+       at each stage of the specification's table (``+case``). In the walk, with the link up again
+       before the count read-out opens the chains, the pass must be valid with the other cluster's
+       records only. In the count read-out it must be refused with ERR_LINK and nothing blown. In
+       the header, with the link up again, the array must hold the header, the other cluster's
+       records, zero records and the complement CRC, with ERR_CHAIN. In the records it must hold
+       the header, a prefix of the records, zero records and the complement CRC, with ERR_LINK.
+       Held from the answer to the second LCH_CLOSE to the end, the pass must be valid and its
+       LCH_COMMIT refused with ERR_LINK. Every case checks FUSE_STATUS, the pulses, the repair
+       ports, the committed flags and a reboot. PROGRAM with its setup phase in the first cycle
+       after a chip reset and after a hub reset alone must get PSLVERR and ERR_BUSY and leave
+       the boot and FUSE_STATUS untouched.
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad
@@ -302,6 +320,22 @@ real-power check at the collars runs in every test.
        each of five elements, which gives 240 words per memory at about one word in 32 cycles. An
        entry read takes about 90 cycles, so more than ten entries must be read before the clear,
        which comes after 60 to 140 entries.
+   * - diag_capture
+     - small_full
+     - Register reads at random spacing while words arrive: 16 words injected against a clear
+       written 0 to 15 cycles later, 8 pairs of words injected on both links in the same cycles,
+       a diagnosis run with six reads of one entry across a clear (the last two 200 cycles later,
+       once the index has been stored again), and a second run past the end of the log. The
+       specification does not give the cycles from a word's last beat at the hub's link input to
+       tj_diag, so the test replays the log for every read with each latency D from 1 to 16.
+       One D must explain every read: DIAG_COUNT, DIAG_OVERFLOW and DIAG_COLLIDE as they
+       stood two cycles before the request, an entry at or above the count read as zero with 4
+       wait states, a stored entry with 6, or 7 when a word is stored in its bank in the cycle
+       after the request, and words cleared up to the clear's request cycle. The final log and
+       counters must fit the same D, and the words on the links must be the model's and the
+       injected ones. The test fails when a case is not reached, such as a word in the clear's
+       cycle and one in the cycle after it, a read delayed by a same-bank store, or a late read
+       across the clear that finds the new entry. It runs at 0 and 4 stages.
    * - abort_diag
      - small_full
      - ABORT while a failing read on every cycle keeps the cluster's diagnosis buffer full. The
