@@ -3769,7 +3769,9 @@ Reads during capture
 ~~~~~~~~~~~~~~~~~~~~
 
 Software may read the log while words are still arriving, and a read never
-holds up capture. A word is handled in the cycle after it reaches tj_diag.
+holds up capture. A word reaches tj_diag two cycles after the last beat of
+its UP_DIAG at the hub's link input, and it is handled in the cycle after
+that.
 It is either written into the log RAM whole, in that one cycle, or counted
 as an overflow or a collision, and DIAG_COUNT, DIAG_OVERFLOW or DIAG_COLLIDE
 includes it from the next cycle. tj_diag takes a register request in one cycle, which is the third
@@ -3788,8 +3790,10 @@ words that reached tj_diag at least two cycles earlier:
   between those accesses is the exception. The later ones then read zero, or
   the entry stored at the same index after the clear.
 
-tj_diag answers a request in the cycle after it. A DIAG_DATA read of a stored
-entry is answered in the third cycle after the request, or in the fourth when
-a word is stored in the same RAM bank in the cycle after the request.
+tj_diag answers a request in the cycle after it, so a read of a counter or
+of an entry at or above the count has 4 wait states. A DIAG_DATA read of a
+stored entry is answered in the third cycle after the request (6 wait
+states), or in the fourth when a word is stored in the same RAM bank in the
+cycle after the request (7 wait states).
 Entries alternate between two banks, so capture delays a read by one cycle
 at most.
