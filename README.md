@@ -103,6 +103,7 @@ make mutant-proofs # the eqy proofs of the rows settled by proof, without their 
 make model    # Murphi model of the hub-cluster link (outside CI)
 make accept   # 2,000 seeded chips against the model and the solver (outside CI)
 make boot-full # full-size boot tests beyond the one in make test (outside CI)
+make sweep    # abort_estimate at every offset (CI runs every third), run once on the release RTL (outside CI)
 make synth    # tj_collar, tj_cluster and tj_top through synthesis and timing (outside CI)
 make netlist-test # one_cluster on the synthesized tj_top and tj_cluster netlists (outside CI)
 make netlist-x    # the same netlists reset from X in Icarus, every control output known (outside CI)
