@@ -332,6 +332,60 @@ real-power check at the collars runs in every test.
        loaded spares in cluster 0 and the model's elsewhere. A PROGRAM written after the UPDATE
        must then program the model's records, with RELEASE written during the pass. A chain
        opened over REGACC refuses START from APB and from REGACC until it is closed.
+   * - meet_run_release
+     - small
+     - RELEASE written while a group runs. repair_done must be high in the next cycle and
+       IRQ_STATUS[2] set. From then until the run ends, a collar named in the lane table in two
+       cycles running must be busy in the second, and a collar named in neither must be free once
+       Sd + 24 cycles have passed, so memories in a running group stay busy and the others are
+       released. A CTRL write with only PSTRB[1] set, carrying START, ABORT and RELEASE in its data
+       and new phase bits with DIAG, is taken without PSLVERR or a code, reads back without DIAG,
+       and leaves the run busy and equal to the model. The next START, written with only PSTRB[0]
+       set, must run with those phase bits against the model.
+   * - meet_release_open
+     - small
+     - RELEASE written after the first CHAIN_DATA word of a plain OPEN load on a random cluster.
+       repair_done rises, every collar leaves the busy state with empty repair ports, and the load
+       stays open without a code. The rest of the load reads back cleared, its UPDATE passes, the
+       repair ports show the loaded spares, and a checked run follows.
+   * - meet_clear_set
+     - small
+     - An unknown opcode injected on one cluster's upstream link records ERR_LINK. The cycle of
+       the code is taken from the irq pin of a reference beat, with the pins timed by a RELEASE
+       write whose repair_done must rise in the next cycle. Clears are then written to complete
+       one cycle before, in and one cycle after that cycle. A clear of IRQ_STATUS[1] must leave
+       the bit set up to and in the cycle of the code, and clear it after. An ERROR clear must
+       leave ERR_LINK up to and in that cycle when ERROR was zero, and with ERR_NOT_BUILT held
+       from a fuse register write it must leave ERR_LINK only when it comes before. A checked run
+       follows.
+   * - meet_boot_busy
+     - small_full
+     - ABORT written during a program pass gets no PSLVERR, records no code, leaves the earlier
+       run's STATUS.done and sets no IRQ_STATUS[0], and RESULT reads during the pass return the
+       model's records of that run. The chip is then reset with the last cluster held in reset for
+       600 cycles. START in the first access gets ERR_BUSY. With that cluster's link still down,
+       CHAIN_CTRL and CHAIN_DATA writes for it and a BUDGET write get PSLVERR without a code,
+       ABORT is taken without one, RELEASE and PROGRAM get ERR_BUSY, and a RESULT read of the held
+       cluster gets ERR_LINK. None of them takes effect. RESULT reads of cluster 0 once its link
+       is up are served with NOT_TESTED while boot waits, and START still gets ERR_BUSY. The boot
+       must then load the programmed pass, and a checked run follows.
+   * - meet_tap_reset
+     - small_full
+     - A chain opened with OPEN_ALL over REGACC stays open through trst_n and through a reset by
+       tms. After each, START and PROGRAM over APB and over REGACC get ERR_BUSY, until an UPDATE
+       over REGACC closes the load. An ENABLE write over APB served while a NETWORK scan is in
+       Shift-DR must be overwritten by the scan's mask at Update-DR, and stay so 200 cycles later.
+   * - meet_diag
+     - small_full
+     - A CTRL write with only PSTRB[1] set, carrying START, ABORT, ARRAY, VERIFY and DIAG, during a
+       run without DIAG. It is taken without a code, reads back, and the run logs nothing. The
+       next START, written with only PSTRB[0] set, must run in diagnosis with ARRAY and VERIFY,
+       with results and log equal to the model's. Diagnosis runs on a memory with a stuck data
+       bit then meet a reset once eight words are logged. After a reset of its cluster the run
+       must end, the log must hold only the first words of the model's, with no overflow or
+       collision, and ERR_LINK and the cluster's fault bit must be set. After a hub reset the log
+       and its counters must read zero, right away and 3,000 cycles after the links are back,
+       and the memory must read ABORTED.
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad

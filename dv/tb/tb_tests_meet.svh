@@ -492,6 +492,792 @@ class test_meet_result_start extends tb_link_test;
   endtask
 endclass
 
+// RELEASE AND PHASE BITS WRITTEN DURING A RUN
+// RELEASE raises repair_done at once. From then on a collar is busy exactly while it is in a
+// group, so the memories of a running group stay busy until it ends and the others are freed.
+// A CTRL write with only PSTRB[1] set is taken during the run even with START, ABORT and
+// RELEASE in its data, leaves the run alone, and the next START written with only PSTRB[0]
+// set runs with its phase bits.
+class test_meet_run_release extends tb_link_test;
+  bit run_over;
+
+  virtual task body();
+    bit [31:0] phases_next = CTRL_SPARE | CTRL_ARRAY | 32'h1000;  // DIAG reads zero in this build
+    bit [31:0] word;
+    bit done;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    env.check(env.sys.repair_done === 1'b0, "repair_done high before any RELEASE, so the case cannot be made");
+    foreach (func_vifs[n]) env.check(func_vifs[n].busy === 1'b1, $sformatf("memory %s not busy before RELEASE",
+                                                                          tb_scoreboard::mem_name(n)));
+    standard_setup();
+    env.enable_only(list);
+    env.apb.write(REG_IRQ_STATUS, 32'h7);
+
+    predict_run(CTRL_ALL);
+    run_over = 0;
+    fork
+      begin
+        run_predicted(CTRL_ALL, 1_000_000, 0);
+        run_over = 1;
+      end
+      writes_during_run(phases_next);
+    join
+
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_REPAIR_DONE], $sformatf("STATUS 0x%08h after the run, expected repair_done", word));
+    env.apb.read(REG_IRQ_STATUS, word);
+    env.check(word[2], $sformatf("IRQ_STATUS 0x%08h after a RELEASE during the run, expected bit 2", word));
+
+    // START alone takes the phase bits written during the run
+    predict_run(phases_next);
+    foreach (srams[num]) srams[num].ops.delete();
+    env.run_start = cycle;
+    env.apb.write(REG_CTRL, CTRL_START, 0, 4'h1);
+    env.wait_done(1_000_000, done);
+    if (done) check_results(phases_next);
+    env.apb.read(REG_CTRL, word);
+    env.check(word == (phases_next & 32'h0F00), $sformatf("CTRL 0x%08h after the second run", word));
+  endtask
+
+  task writes_during_run(bit [31:0] phases_next);
+    bit [31:0] word;
+    int waited = 0;
+    longint unsigned released;
+
+    while (!in_any_group() && waited++ < 200_000) @(negedge env.links.clk);
+    env.check(in_any_group(), "no group ran, so RELEASE never met one");
+    if (!in_any_group()) return;
+
+    env.apb.write(REG_CTRL, CTRL_RELEASE);
+    released = cycle;
+    @(negedge env.links.clk);
+    env.check(env.sys.repair_done === 1'b1, "repair_done low in the cycle after the RELEASE write");
+    fork
+      watch_busy(released, env.stages_down() + 24);
+      begin
+        // phase bits alone
+        env.apb.write(REG_CTRL, CTRL_START | CTRL_ABORT | CTRL_RELEASE | phases_next, 0, 4'h2);
+        env.apb.read(REG_CTRL, word);
+        env.check(word == (phases_next & 32'h0F00), $sformatf("CTRL 0x%08h after a phase write during the run, expected 0x%08h",
+                                                              word, phases_next & 32'h0F00));
+        env.apb.read(REG_ERROR, word);
+        env.check(word == 0, $sformatf("ERROR %0d after a phase write during the run", word));
+        env.apb.read(REG_STATUS, word);
+        env.check(word[STATUS_BUSY] && !word[STATUS_DONE],
+                  $sformatf("STATUS 0x%08h after the phase write, expected the run still busy", word));
+      end
+    join
+  endtask
+
+  function bit in_group(int num);
+    cmd_t bus = cmd_now[num/MAX_MEMS];
+    for (int k = 0; k < LANES; k++) if (bus.lane_valid[k] && int'(bus.lane_mem[k]) == num % MAX_MEMS) return 1;
+    return 0;
+  endfunction
+
+  function bit in_any_group();
+    for (int c = 0; c < N_CLUSTERS; c++) if (cmd_now[c].lane_valid != '0) return 1;
+    return 0;
+  endfunction
+
+  // Sampled at falling edges. The edges of a group are left out, because the bus view may lag
+  // the collar by a cycle.
+  task watch_busy(longint unsigned released, int settle);
+    bit earlier[int];
+    int wrong = 0;
+    int kept = 0;
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) earlier[tb_env::number(c, m)] = in_group(tb_env::number(c, m));
+    while (!run_over && wrong < 4) begin
+      @(negedge env.links.clk);
+      for (int c = 0; c < N_CLUSTERS; c++)
+        for (int m = 0; m < N_MEMS; m++) begin
+          int num = tb_env::number(c, m);
+          bit now = in_group(num);
+          logic busy = func_vifs[num].busy;
+          if (earlier[num] && now && busy !== 1'b1) begin
+            wrong++;
+            env.fail($sformatf("memory %s in a group but not busy %0d cycles after RELEASE", tb_scoreboard::mem_name(
+                               num), cycle - released));
+          end
+          if (!earlier[num] && !now && cycle >= released + settle && busy !== 1'b0) begin
+            wrong++;
+            env.fail($sformatf("memory %s outside every group but busy %0d cycles after RELEASE",
+                               tb_scoreboard::mem_name(num), cycle - released));
+          end
+          if (earlier[num] && now && cycle >= released + settle) kept++;
+          earlier[num] = now;
+        end
+    end
+    env.check(kept != 0, "no memory was in a group after the RELEASE had reached its collars");
+    $display("[%0d] %0d memory cycles in a group after RELEASE", cycle, kept);
+  endtask
+endclass
+
+// RELEASE WITH A CHAIN OPEN
+// RELEASE written between the shifts of a load frees every collar with the repair it holds and
+// leaves the load open. The rest of the load and its UPDATE then put the loaded spares on the
+// repair ports.
+class test_meet_release_open extends tb_link_test;
+  virtual task body();
+    int cluster;
+    int length;
+    bit in_stream[$];
+    bit out_stream[$];
+    bit [31:0] word;
+    repair_state_t load[int];
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    cluster = $urandom_range(N_CLUSTERS - 1);
+    env.check(env.sys.repair_done === 1'b0, "repair_done high before any RELEASE, so the case cannot be made");
+
+    // load with random spares, distinct rows
+    for (int m = 0; m < N_MEMS; m++) begin
+      int num = tb_env::number(cluster, m);
+      type_entry_t e = env.entry_of(num);
+      repair_state_t st = '0;
+      int quarter = row_count(e) >= 4 ? row_count(e) / 4 : 1;
+      for (int i = 0; i < int'(e.spare_rows); i++)
+        if ($urandom_range(1)) begin
+          st.row_en[i] = 1'b1;
+          st.row_addr[i] = ROW_W'((i * quarter + $urandom_range(quarter - 1)) % row_count(e));
+        end
+      for (int j = 0; j < int'(e.spare_cols); j++)
+        if ($urandom_range(1)) begin
+          st.col_en[j] = 1'b1;
+          st.col_bit[j] = BIT_W'($urandom_range(int'(e.width) - 1));
+        end
+      load[num] = st;
+    end
+    length = env.chain_length(cluster);
+    env.encode_chain(cluster, load, in_stream);
+
+    env.chain_command(cluster, CHAIN_OPEN);
+    shift_word(cluster, 0, in_stream, out_stream);
+
+    // RELEASE with the load open
+    env.apb.write(REG_CTRL, CTRL_RELEASE);
+    env.idle(16 + env.stages_down());
+    env.check(env.sys.repair_done === 1'b1, "repair_done low after RELEASE with a chain open");
+    foreach (func_vifs[n]) env.check(func_vifs[n].busy === 1'b0, $sformatf(
+                                     "memory %s still busy after RELEASE with a chain open", tb_scoreboard::mem_name(n)));
+    for (int m = 0; m < N_MEMS; m++) begin
+      int num = tb_env::number(cluster, m);
+      env.check(env.port_state(num) == '0, $sformatf("memory %s repair port%s after RELEASE, expected none",
+                                                     tb_scoreboard::mem_name(num), tb_env::state_text(env.port_state(num))));
+    end
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(word[1] && !word[2] && int'(word[12:8]) == cluster,
+              $sformatf("CHAIN_CTRL 0x%08h after RELEASE, expected cluster %0d still open", word, cluster));
+    expect_error(ERR_NONE, "RELEASE with a chain open");
+
+    // rest of the load and its UPDATE
+    for (int k = 32; k < length; k += 32) shift_word(cluster, k, in_stream, out_stream);
+    env.check_cleared(cluster, in_stream, out_stream);
+    env.chain_command(cluster, CHAIN_UPDATE);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(!word[1] && !word[2], $sformatf("CHAIN_CTRL 0x%08h after UPDATE, expected closed without error", word));
+    expect_error(ERR_NONE, "UPDATE after RELEASE");
+    for (int m = 0; m < N_MEMS; m++) begin
+      int num = tb_env::number(cluster, m);
+      repair_state_t st = load[num];
+      st.row_committed = st.row_en;
+      st.col_committed = st.col_en;
+      env.active[num] = state_clean(env.entry_of(num), st);
+      env.check(env.port_state(num) == tb_env::spares_only(env.active[num]),
+                $sformatf("memory %s repair port%s after UPDATE, expected%s", tb_scoreboard::mem_name(num),
+                          tb_env::state_text(env.port_state(num)), tb_env::state_text(env.active[num])));
+    end
+    checked_run();
+  endtask
+
+  task shift_word(int cluster, int k, bit in_stream[$], ref bit out_stream[$]);
+    bit [31:0] data = '0;
+    bit [31:0] word;
+    int length = in_stream.size();
+    for (int b = 0; b < 32 && k + b < length; b++) data[b] = in_stream[k+b];
+    env.chain_command(cluster, -1, data);
+    env.apb.read(REG_CHAIN_DATA, word);
+    for (int b = 0; b < 32 && k + b < length; b++) out_stream.push_back(word[b]);
+  endtask
+endclass
+
+// REQUESTS DURING A FUSE PASS AND A BOOT
+// ABORT during a pass and during a boot has no effect and records nothing, and RESULT reads are
+// served as at any other time. Right after a reset, with one cluster held in reset so that its
+// link stays down, boot busy decides every refusal: START and RELEASE get ERR_BUSY, chain and
+// locked writes get PSLVERR without a code, PROGRAM gets ERR_BUSY, and only a RESULT read of the
+// held cluster gets ERR_LINK. A RESULT read of a ready cluster is served while boot waits.
+class test_meet_boot_busy extends tb_fuse_test;
+  int list[$];
+
+  virtual task body();
+    bit ok;
+    bit done;
+    tj_fuse_record_t records[$];
+    repair_state_t merged[int];
+
+    require_fuse(ok);
+    if (!ok) return;
+    wait_boot();
+    new_store();
+    standard_setup();
+    set_pulse_width(20);
+    process::self().srandom(env.seed);
+    small_memories(list);
+    env.enable_only(list);
+    foreach (list[k]) random_faults(list[k]);
+    run_and_check(CTRL_ALL);
+    model.pass_records(records);
+    if (records.size() == 0) begin
+      env.fail("no repairs to program");
+      return;
+    end
+
+    env.apb.write(REG_IRQ_STATUS, 32'h7);
+    fork
+      program_expecting_success(records, "PROGRAM after the run");
+      requests_during_pass();
+    join
+    commit_all();
+
+    requests_after_reset();
+    wait_repair_done(4 * BOOT_LIMIT, done);
+    if (!done) return;
+    check_boot_status();
+    store.merge(merged);
+    check_registers(merged, "boot after the requests");
+    restore_setup();
+    run_and_check(CTRL_ALL);
+  endtask
+
+  task requests_during_pass();
+    bit [31:0] word;
+    bit slverr;
+    int polls = 0;
+    do begin
+      env.apb.read(REG_STATUS, word);
+      polls++;
+    end while (!word[STATUS_FUSE_BUSY] && polls < 200);
+    env.check(word[STATUS_FUSE_BUSY], "the pass never showed fuse busy");
+
+    env.apb.write(REG_CTRL, CTRL_ABORT);
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_FUSE_BUSY] && !word[STATUS_BUSY] && word[STATUS_DONE] && !word[STATUS_ERROR],
+              $sformatf("STATUS 0x%08h after ABORT during the pass, expected fuse busy and the run's done only", word));
+    env.apb.read(REG_ERROR, word);
+    env.check(word == 0, $sformatf("ERROR %0d after ABORT during the pass", word));
+
+    foreach (list[k]) begin
+      int num = list[k];
+      mem_result_t want = model.outcome[num/MAX_MEMS][num%MAX_MEMS].result;
+      env.apb.access(0, result_addr(num / MAX_MEMS, num % MAX_MEMS), 32'h0, word, slverr);
+      env.check(!slverr && tb_env::as_result(word) == want && (word >> RESULT_W) == 0,
+                $sformatf("RESULT of memory %s during the pass: PSLVERR %0d, 0x%08h, expected %s", tb_scoreboard::mem_name(
+                          num), slverr, word, want.verdict.name()));
+    end
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_FUSE_BUSY], "the pass ended before the RESULT reads, so the case was missed");
+    env.apb.read(REG_IRQ_STATUS, word);
+    env.check(word[0] == 0, $sformatf("IRQ_STATUS 0x%08h after ABORT during the pass, expected no run end", word));
+  endtask
+
+  task requests_after_reset();
+    int held = N_CLUSTERS - 1;
+    int gap = env.apb.max_gap;
+    bit [31:0] word;
+    bit slverr;
+    int waited = 0;
+
+    tb_fuse_pkg::clear_logs();
+    env.apb.max_gap = 0;
+    env.drive_reset(BLOCK_CLUSTER, held, 1'b0);
+    reset_pulse();
+    fork
+      begin
+        env.idle(600);
+        env.drive_reset(BLOCK_CLUSTER, held, 1'b1);
+      end
+    join_none
+
+    // first access after the reset
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ALL, 1);
+    check_error(ERR_BUSY, "after START in the first access after reset");
+    link_down(held, "START");
+
+    env.apb.write(REG_CHAIN_CTRL, 32'(CHAIN_OPEN) | 32'(held) << 8, 1);
+    env.apb.write(REG_CHAIN_DATA, 32'h5A5A_5A5A, 1);
+    env.apb.write(REG_BUDGET, 32'd777, 1);
+    env.apb.write(REG_CTRL, CTRL_ABORT);
+    link_down(held, "chain and locked writes");
+    check_error(ERR_NONE, "after chain and locked writes and ABORT during boot");
+    env.apb.write(REG_CTRL, CTRL_RELEASE, 1);
+    check_error(ERR_BUSY, "after RELEASE during boot");
+    env.apb.write(REG_FUSE_CTRL, 32'h1, 1);
+    check_error(ERR_BUSY, "after PROGRAM during boot");
+    env.apb.access(0, result_addr(held, 0), 32'h0, word, slverr);
+    env.check(slverr && word == 0, $sformatf("RESULT[%0d][0] during boot with its link down: PSLVERR %0d, 0x%08h", held,
+                                             slverr, word));
+    check_error(ERR_LINK, "after a RESULT read during boot with its link down");
+    link_down(held, "RESULT read");
+
+    // nothing took effect
+    env.apb.read(REG_BUDGET, word);
+    env.check(word == 0, $sformatf("BUDGET 0x%08h after a write during boot", word));
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(!word[1] && !word[0], $sformatf("CHAIN_CTRL 0x%08h after chain writes during boot", word));
+    env.apb.read(REG_FUSE_STATUS, word);
+    env.check(word[0] == 0, $sformatf("FUSE_STATUS 0x%08h after PROGRAM during boot", word));
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_BOOT_BUSY] && !word[STATUS_BUSY] && !word[STATUS_DONE] && !word[STATUS_REPAIR_DONE] &&
+              !word[STATUS_FUSE_BUSY], $sformatf("STATUS 0x%08h after the requests, expected boot busy only", word));
+    env.check(env.sys.repair_done === 1'b0, "repair_done high after RELEASE during boot");
+
+    // a ready cluster is served while boot waits for the held one
+    while (!tb_link_pkg::ready[0] && waited++ < 400) env.idle(1);
+    env.check(tb_link_pkg::ready[0], "the link of cluster 0 never came up");
+    for (int m = 0; m < N_MEMS; m++) begin
+      env.apb.access(0, result_addr(0, m), 32'h0, word, slverr);
+      env.check(!slverr && word == 0, $sformatf("RESULT[0][%0d] during boot after a reset: PSLVERR %0d, 0x%08h", m,
+                                                slverr, word));
+    end
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ALL, 1);
+    check_error(ERR_BUSY, "after START during boot with one link down");
+    link_down(held, "RESULT reads of cluster 0");
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_BOOT_BUSY], "boot ended before the RESULT reads, so the case was missed");
+    env.apb.read(REG_IRQ_STATUS, word);
+    env.check(word[0] == 0 && word[2] == 0, $sformatf("IRQ_STATUS 0x%08h during boot", word));
+    env.apb.max_gap = gap;
+  endtask
+
+  function void link_down(int cluster, string what);
+    env.check(!tb_link_pkg::ready[cluster], $sformatf("link of cluster %0d came up before the %s, so the case was missed",
+                                                       cluster, what));
+  endfunction
+endclass
+
+// TAP RESETS WITH A CHAIN OPENED OVER REGACC, AND A NETWORK WRITE OVER ENABLE
+// The chain stays open through trst_n and through a reset by tms, and START and PROGRAM stay
+// refused from either side until an UPDATE over REGACC. An ENABLE write served between the
+// Capture-DR and the Update-DR of a NETWORK scan is overwritten by the scan's mask.
+class test_meet_tap_reset extends tb_tap_test;
+  localparam bit [15:0] REG_FUSE_CTRL = 16'h0400;
+
+  virtual task body();
+    int list[$];
+    int cluster;
+    bit [31:0] word;
+    bit [31:0] open_word;
+
+    process::self().srandom(env.seed);
+    open_tap();
+    standard_setup();
+    short_list(list);
+    env.enable_only(list);
+    cluster = $urandom_range(N_CLUSTERS - 1);
+    open_word = 32'h2 | 32'(cluster) << 8 | 32'(table_length(env.types, cluster)) << 16;
+
+    jtag.write(REG_CHAIN_CTRL, 32'(CHAIN_OPEN_ALL) | 32'(cluster) << 8);
+    wait_chain_idle();
+    apb_expect(REG_CHAIN_CTRL, open_word, "CHAIN_CTRL after an OPEN_ALL over REGACC");
+
+    jtag.trst(8);
+    jtag.reset_tms();
+    still_open(open_word, "trst_n");
+    jtag.reset_tms();
+    still_open(open_word, "a reset by tms");
+
+    jtag.write(REG_CHAIN_CTRL, 32'(CHAIN_UPDATE) | 32'(cluster) << 8);
+    wait_chain_idle();
+    apb_expect(REG_CHAIN_CTRL, open_word & ~32'h2, "CHAIN_CTRL after UPDATE over REGACC");
+    env.apb.read(REG_ERROR, word);
+    env.check(word == 0, $sformatf("ERROR %0d after the UPDATE", word));
+    for (int m = 0; m < N_MEMS; m++) env.active[tb_env::number(cluster, m)] = '0;
+
+    network_meets_enable();
+    env.enable_only(list);
+    run_and_check(CTRL_ALL);
+    close_tap();
+  endtask
+
+  task still_open(bit [31:0] open_word, string what);
+    bit [31:0] word;
+    apb_expect(REG_CHAIN_CTRL, open_word, {"CHAIN_CTRL after ", what});
+    tap_expect(REG_CHAIN_CTRL, open_word, {"CHAIN_CTRL after ", what});
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ARRAY, 1);
+    expect_code(ERR_BUSY, {"START over APB after ", what});
+    jtag.write(REG_CTRL, CTRL_START | CTRL_ARRAY, 1);
+    expect_code(ERR_BUSY, {"START over REGACC after ", what});
+    env.apb.write(REG_FUSE_CTRL, 32'h1, 1);
+    expect_code(ERR_BUSY, {"PROGRAM over APB after ", what});
+    jtag.write(REG_FUSE_CTRL, 32'h1, 1);
+    expect_code(ERR_BUSY, {"PROGRAM over REGACC after ", what});
+    env.apb.read(REG_STATUS, word);
+    env.check(!word[STATUS_BUSY] && !word[STATUS_FUSE_BUSY], $sformatf("STATUS 0x%08h after %s", word, what));
+  endtask
+
+  task expect_code(error_e code, string what);
+    bit [31:0] word;
+    env.apb.read(REG_ERROR, word);
+    env.check(word[3:0] == code, $sformatf("ERROR %0d after %s, expected %0d", word[3:0], what, code));
+    env.apb.write(REG_ERROR, 32'h0);
+  endtask
+
+  // The APB write is made in Shift-DR and must complete before the scan leaves Exit1-DR.
+  task network_meets_enable();
+    bit [31:0] masks[MAX_CLUSTERS];
+    bit [31:0] other;
+    bit [31:0] expected;
+    bit [31:0] word;
+    tb_segment_t seen[int];
+    bit [MAX_CLUSTERS-1:0] sibs;
+    int cluster = $urandom_range(N_CLUSTERS - 1);
+    bit [MAX_CLUSTERS-1:0] open_one = MAX_CLUSTERS'(1) << cluster;
+    bit in_time = 0;
+    int polls = 0;
+
+    foreach (masks[c]) masks[c] = env.enables[c];
+    jtag.net_scan(open_one, masks, seen, sibs);
+    masks[cluster] = $urandom & present_mask();
+    other = ~masks[cluster] & present_mask();
+    expected = masks[cluster];
+    fork
+      jtag.net_scan(open_one, masks, seen, sibs);
+      begin
+        while (jtag.state != TAP_SHIFT_DR) @(negedge env.sys.clk);
+        env.apb.write(REG_ENABLE + 16'(4 * cluster), other);
+        in_time = jtag.state inside {TAP_SHIFT_DR, TAP_EXIT1_DR};
+      end
+    join
+    env.check(in_time, "the scan reached Update-DR before the ENABLE write completed, so the case was missed");
+    // the write crosses on tck, so tck keeps running in Run-Test/Idle
+    do begin
+      jtag.idle(4);
+      env.apb.read(REG_ENABLE + 16'(4 * cluster), word);
+      polls++;
+    end while (word != expected && polls < 100);
+    env.check(word == expected, $sformatf("ENABLE[%0d] 0x%08h after the NETWORK scan, expected its mask 0x%08h (the APB write was 0x%08h)",
+                                          cluster, word, expected, other));
+    env.idle(200);
+    apb_expect(REG_ENABLE + 16'(4 * cluster), expected, $sformatf("ENABLE[%0d] 200 cycles after the scan", cluster));
+    jtag.net_scan('0, masks, seen, sibs);
+    env.idle(200);
+  endtask
+
+  task wait_chain_idle();
+    bit [31:0] word;
+    int polls = 0;
+    do begin
+      env.apb.read(REG_CHAIN_CTRL, word);
+      polls++;
+    end while (word[0] && polls < 500);
+    env.check(!word[0], "chain still busy");
+  endtask
+endclass
+
+// CLEARS THAT MEET A NEW ERROR
+// An unknown opcode injected on a cluster's upstream link records ERR_LINK a fixed number of
+// cycles after the beat. That cycle is found from the irq pin of a reference fault, with the pin
+// timed against a RELEASE, whose repair_done rises in the cycle after the write completes. A write
+// of 1 to IRQ_STATUS[1] in the cycle of the new code leaves the bit set and one a cycle later
+// clears it. An ERROR clear in that cycle keeps the new code when ERROR was zero and loses it when
+// ERROR held an earlier code.
+class test_meet_clear_set extends tb_link_test;
+  localparam bit [15:0] REG_FUSE_CTRL = 16'h0400;
+  int offset;  // pin samples after the cycle the specification names
+  int lag;  // cycles from the injected beat to the new code
+
+  virtual task body();
+    int cluster;
+
+    process::self().srandom(env.seed);
+    pick_memories();
+    cluster = $urandom_range(N_CLUSTERS - 1);
+    calibrate();
+    env.apb.write(REG_IRQ_EN, 32'h2);
+    reference(cluster);
+    for (int d = lag - 1; d <= lag + 1; d++) begin
+      trial(cluster, REG_IRQ_STATUS, 0, d);
+      trial(cluster, REG_ERROR, 0, d);
+      trial(cluster, REG_ERROR, 1, d);
+    end
+    expect_faults(32'(1) << cluster, "the injected beats");
+    env.apb.write(REG_IRQ_EN, 32'h0);
+    env.apb.write(REG_IRQ_STATUS, 32'h7);
+    env.apb.write(REG_ERROR, 32'h0);
+    checked_run();
+  endtask
+
+  task calibrate();
+    bit slverr;
+    longint unsigned completed = 0;
+    longint unsigned risen = 0;
+    env.check(env.sys.repair_done === 1'b0, "repair_done high before any RELEASE, so the pins cannot be timed");
+    fork
+      begin
+        env.apb.write_at(REG_CTRL, CTRL_RELEASE, 0, slverr);
+        completed = cycle;
+      end
+      repeat (200) begin
+        @(env.sys.cb);
+        if (risen == 0 && env.sys.cb.repair_done === 1'b1) risen = cycle;
+      end
+    join
+    env.check(!slverr && env.apb.last_wait == 2, $sformatf("RELEASE write: PSLVERR %0d, %0d wait states", slverr,
+                                                           env.apb.last_wait));
+    env.check(risen != 0, "repair_done never rose after RELEASE");
+    offset = int'(risen) - int'(completed) - 1;
+    $display("[%0d] RELEASE completed in %0d, repair_done sampled high in %0d", cycle, completed, risen);
+  endtask
+
+  task inject_at(int cluster, longint unsigned at);
+    link_beat_t beats[$];
+    beats.push_back(beat(1, 30));
+    while (cycle < at) @(env.sys.cb);
+    env.inject_beats(1, cluster, beats);
+  endtask
+
+  task reference(int cluster);
+    bit [31:0] word;
+    longint unsigned at;
+    longint unsigned risen = 0;
+    env.apb.write(REG_ERROR, 32'h0);
+    env.apb.write(REG_IRQ_STATUS, 32'h7);
+    at = cycle + 30;
+    fork
+      inject_at(cluster, at);
+      repeat (200) begin
+        @(env.sys.cb);
+        if (risen == 0 && env.sys.cb.irq === 1'b1) risen = cycle;
+      end
+    join
+    env.check(risen != 0, "irq never rose after the injected beat");
+    lag = int'(risen) - offset - 1 - int'(at);
+    $display("[%0d] beat injected at %0d, irq sampled high in %0d, code recorded %0d cycles after the beat", cycle,
+             at, risen, lag);
+    env.apb.read(REG_ERROR, word);
+    env.check(word == ERR_LINK, $sformatf("ERROR %0d after an unknown opcode upstream", word));
+    env.apb.read(REG_IRQ_STATUS, word);
+    env.check(word[1], $sformatf("IRQ_STATUS 0x%08h after an unknown opcode upstream", word));
+  endtask
+
+  task trial(int cluster, bit [15:0] addr, bit earlier_code, int d);
+    bit [31:0] word;
+    bit slverr;
+    longint unsigned at;
+    longint unsigned completed = 0;
+    string what = $sformatf("%s clear %0d cycles after the beat (code at %0d)%s", addr == REG_ERROR ? "ERROR" :
+                            "IRQ_STATUS[1]", d, lag, earlier_code ? " with ERROR holding a code" : "");
+    env.apb.write(REG_ERROR, 32'h0);
+    env.apb.write(REG_IRQ_STATUS, 32'h7);
+    if (earlier_code) begin
+      env.apb.write(REG_FUSE_CTRL, 32'h0, 1);
+      env.apb.read(REG_ERROR, word);
+      env.check(word == ERR_NOT_BUILT, $sformatf("ERROR %0d after a fuse register write, expected %0d", word,
+                                                 ERR_NOT_BUILT));
+    end
+    at = cycle + 30;
+    fork
+      inject_at(cluster, at);
+      begin
+        env.apb.write_at(addr, addr == REG_ERROR ? 32'h0 : 32'h2, at + longint'(d), slverr);
+        completed = cycle;
+      end
+    join
+    env.idle(20);
+    env.check(!slverr && completed == at + longint'(d), $sformatf("%s: the write completed in %0d, meant for %0d", what,
+                                                                  completed, at + longint'(d)));
+    if (addr == REG_IRQ_STATUS) begin
+      env.apb.read(REG_IRQ_STATUS, word);
+      env.check(word[1] == (d <= lag), $sformatf("%s: IRQ_STATUS 0x%08h", what, word));
+      return;
+    end
+    env.apb.read(REG_ERROR, word);
+    if (earlier_code)
+      env.check(word == (d < lag ? ERR_LINK : ERR_NONE), $sformatf("%s: ERROR %0d", what, word));
+    else
+      env.check(word == (d <= lag ? ERR_LINK : ERR_NONE), $sformatf("%s: ERROR %0d", what, word));
+  endtask
+endclass
+
+// DIAG WRITTEN DURING A RUN, AND A HUB RESET DURING A DIAGNOSIS RUN
+// DIAG and phase bits written with only PSTRB[1] set during a run without DIAG are taken, the
+// run logs nothing, and the next START written with only PSTRB[0] set runs in diagnosis with
+// those phases, its log equal to the model's. A hub reset during a diagnosis run then empties
+// the log and zeroes its counters, and the words still buffered in the cluster never arrive.
+class test_meet_diag extends tb_diag_test;
+  int list[$];
+
+  virtual task body();
+    bit [31:0] phases_next = CTRL_ARRAY | CTRL_VERIFY | CTRL_DIAG;
+    bit done;
+
+    process::self().srandom(env.seed);
+    standard_setup();
+    open_tap();
+    clear_log();
+    pick_memories(5, list);
+    env.enable_only(list);
+    foreach (list[k]) random_faults(list[k]);
+
+    predict_run(CTRL_ALL);
+    fork
+      run_predicted(CTRL_ALL, 1_000_000, 0);
+      phase_write(phases_next);
+    join
+    read_log();
+    env.check(log.size() == 0 && log_overflow == 0, $sformatf("%0d entries logged by a run started without DIAG",
+                                                              log.size() + log_overflow));
+
+    // START alone runs in diagnosis
+    foreach (srams[num]) srams[num].scramble_contents();
+    build_model();
+    model.predict_all(phase_sel(phases_next));
+    foreach (srams[num]) srams[num].ops.delete();
+    env.run_start = cycle;
+    env.apb.write(REG_CTRL, CTRL_START, 0, 4'h1);
+    env.wait_done(4_000_000, done);
+    if (!done) return;
+    for (int c = 0; c < N_CLUSTERS; c++)
+      for (int m = 0; m < N_MEMS; m++) begin
+        int num = tb_env::number(c, m);
+        mem_result_t seen;
+        env.read_result(num, seen);
+        env.check(seen == model.outcome[c][m].result, $sformatf("memory %s result %s, model %s",
+                                                                tb_scoreboard::mem_name(num), seen.verdict.name(),
+                                                                model.outcome[c][m].result.verdict.name()));
+        env.active[num] = model.outcome[c][m].final_state;
+      end
+    read_log();
+    expect_run(0);
+    compare_log("diagnosis run started by START alone");
+    env.check(expected.received > 0, "no failing word in the diagnosis run");
+
+    cluster_reset_in_diagnosis();
+    hub_reset_in_diagnosis();
+    close_tap();
+  endtask
+
+  task phase_write(bit [31:0] phases_next);
+    bit [31:0] word;
+    int waited = 0;
+    bit running = 0;
+    while (!running && waited++ < 200_000) begin
+      @(negedge env.links.clk);
+      for (int c = 0; c < N_CLUSTERS; c++) if (cmd_now[c].lane_valid != '0) running = 1;
+    end
+    env.check(running, "no group ran, so the phase write never met the run");
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ABORT | phases_next, 0, 4'h2);
+    env.apb.read(REG_CTRL, word);
+    env.check(word == phases_next, $sformatf("CTRL 0x%08h after a phase write during the run, expected 0x%08h", word,
+                                             phases_next));
+    env.apb.read(REG_ERROR, word);
+    env.check(word == 0, $sformatf("ERROR %0d after a phase write during the run", word));
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_BUSY], $sformatf("STATUS 0x%08h after the phase write, expected the run still busy", word));
+  endtask
+
+  // The log keeps the words that arrived before the reset, as the first words of the model's, and
+  // neither the buffered words nor a cut-off UP_DIAG are stored or counted.
+  task cluster_reset_in_diagnosis();
+    int num = list[0];
+    int cluster = num / MAX_MEMS;
+    bit [31:0] word;
+    int polls = 0;
+    bit done;
+
+    env.clear_faults();
+    stuck_bit(num, 0);
+    env.enable_only('{num});
+    clear_log();
+    foreach (srams[n]) srams[n].scramble_contents();
+    build_model();
+    model.predict_all(phase_sel(CTRL_ARRAY));
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ARRAY | CTRL_DIAG);
+    do begin
+      env.idle(20);
+      env.apb.read(REG_DIAG_COUNT, word);
+      polls++;
+    end while (word < 8 && polls < 2000);
+    env.check(word >= 8, $sformatf("DIAG_COUNT %0d long after the diagnosis START", word));
+
+    env.pulse_reset(BLOCK_CLUSTER, cluster, 0, 6);
+    env.wait_done(400_000, done);
+    if (!done) return;
+    env.idle(2000);
+    read_log();
+    expected.clear();
+    expected.add_memory(model.outcome[cluster][num%MAX_MEMS]);
+    env.check(log.size() >= 8 && log.size() < expected.entries.size() && log_overflow == 0 && log_collide == 0,
+              $sformatf("log after a cluster reset: %0d entries of the model's %0d, overflow %0d, collide %0d",
+                        log.size(), expected.entries.size(), log_overflow, log_collide));
+    foreach (log[i]) begin
+      tj_log_entry_t want;
+      if (i >= expected.entries.size()) break;
+      want = expected.entries[i];
+      if (!(log[i].number == want.number && log[i].phase == want.phase && log[i].addr == want.addr &&
+            log[i].vec == want.vec)) begin
+        env.fail($sformatf("after a cluster reset, entry %0d is %s, model %s", i, tj_diag_model::entry_text(log[i]),
+                           tj_diag_model::entry_text(want)));
+        break;
+      end
+    end
+    env.apb.read(REG_ERROR, word);
+    env.check(word == ERR_LINK, $sformatf("ERROR %0d after a cluster reset in a diagnosis run", word));
+    env.apb.write(REG_ERROR, 32'h0);
+    env.apb.read(REG_LINK_FAULT, word);
+    env.check(word == 32'(1) << cluster, $sformatf("LINK_FAULT 0x%08h after a reset of cluster %0d", word, cluster));
+    env.wait_ready();
+  endtask
+
+  // A data bit stuck at one slows the march to one operation per UP_DIAG, so the group is
+  // still running, with words buffered, when the reset comes.
+  task hub_reset_in_diagnosis();
+    int num = list[0];
+    bit [31:0] word;
+    int polls = 0;
+    mem_result_t seen;
+
+    env.clear_faults();
+    stuck_bit(num, 0);
+    env.enable_only('{num});
+    clear_log();
+    env.apb.write(REG_CTRL, CTRL_START | CTRL_ARRAY | CTRL_DIAG);
+    do begin
+      env.idle(20);
+      env.apb.read(REG_DIAG_COUNT, word);
+      polls++;
+    end while (word < 8 && polls < 2000);
+    env.check(word >= 8, $sformatf("DIAG_COUNT %0d long after the diagnosis START", word));
+    env.apb.read(REG_STATUS, word);
+    env.check(word[STATUS_BUSY], "the diagnosis run ended before the hub reset, so the case was missed");
+
+    env.drive_reset(BLOCK_HUB, 0, 1'b0);
+    env.idle(4);
+    env.drive_reset(BLOCK_HUB, 0, 1'b1);
+    env.idle(2);
+    read_log();
+    env.check(log.size() == 0 && log_overflow == 0 && log_collide == 0,
+              $sformatf("log after a hub reset: %0d entries, overflow %0d, collide %0d", log.size(), log_overflow,
+                        log_collide));
+    env.wait_ready();
+    env.idle(3000);
+    read_log();
+    env.check(log.size() == 0 && log_overflow == 0 && log_collide == 0,
+              $sformatf("log 3,000 cycles after the links came back: %0d entries, overflow %0d, collide %0d",
+                        log.size(), log_overflow, log_collide));
+    env.read_result(num, seen);
+    env.check(seen.verdict == VERDICT_ABORTED, $sformatf("memory %s reads %s after a hub reset in its group",
+                                                         tb_scoreboard::mem_name(num), seen.verdict.name()));
+    env.apb.read(REG_STATUS, word);
+    env.check(!word[STATUS_BUSY] && !word[STATUS_DONE], $sformatf("STATUS 0x%08h after the hub reset", word));
+  endtask
+endclass
+
 // TEST SELECTION
 function automatic tb_test create_meet_test(string name);
   case (name)
@@ -521,6 +1307,30 @@ function automatic tb_test create_meet_test(string name);
     end
     "meet_regacc_chain": begin
       test_meet_regacc_chain t = new();
+      return t;
+    end
+    "meet_run_release": begin
+      test_meet_run_release t = new();
+      return t;
+    end
+    "meet_release_open": begin
+      test_meet_release_open t = new();
+      return t;
+    end
+    "meet_boot_busy": begin
+      test_meet_boot_busy t = new();
+      return t;
+    end
+    "meet_tap_reset": begin
+      test_meet_tap_reset t = new();
+      return t;
+    end
+    "meet_clear_set": begin
+      test_meet_clear_set t = new();
+      return t;
+    end
+    "meet_diag": begin
+      test_meet_diag t = new();
       return t;
     end
     default: return null;
