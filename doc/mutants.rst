@@ -32,8 +32,23 @@ that job, as new rows:
 - M35 carries the fault of M11 (wrap of the memory index of the length sum),
 - M36 carries the fault of M12 (open flag cleared when an OPEN starts).
 
-M10, M11 and M12 stay out of the table, which has 33 rows. ``make mutants`` runs every row and
-prints the count of each outcome.
+M10, M11 and M12 stay out of the table.
+
+The loader's rows M22, M23 and M24 were drawn from ``tj_boot_slots``, which held a slot buffer
+per cluster. The loader that replaced it has a shared store, a field register queue per cluster
+and its own layout unit, and ``tj_boot_slots`` is gone with its lines. We looked for the logic of
+each row in the new units:
+
+- M22 ends the walk of chain lengths one memory per cycle (``==`` made ``!=``). The walk is now
+  in ``tj_boot_layout``, where the same test ends it, so M39 carries the fault of M22 on that line.
+- M23 took a record into the buffer of the slot being filled, and M24 computed the top bit of a
+  record's field to refuse a field past the end of its segment. The new loader fills no slot
+  buffer and refuses a record by its spare index against the type, so neither has a counterpart.
+
+For those two, ``draw.py`` drew two new rows from ``tj_boot_layout``, ``tj_boot_store`` and
+``tj_boot_chains`` (``draw.py boot unit_boot/random_1 <files> --count 2``), one control and one
+data, as M37 and M38. The loader keeps three rows, and the table has 33. ``make mutants`` runs
+every row and prints the count of each outcome.
 
 A row that survives its test needs a new test, or a proof of equivalence with eqy or mcy. At most
 two rows may be waived, each with its reason, and ``dv/mutants/waived.list`` holds them. No row is
@@ -52,7 +67,7 @@ row was redrawn. The rule on reset branches above was corrected after the first 
 ``draw.py`` does: it skips lines that test ``rst_n``, so M03 and M09 were drawn from reset
 branches.
 
-Three more rows now name a test other than the one they were drawn with:
+Two more rows now name a test other than the one they were drawn with:
 
 - M09 sets the collar's compare flag in reset. It survived ``one_cluster``, because the cluster
   drops the spurious failing word while no group runs. The collar does put that word on resp_o
@@ -64,10 +79,6 @@ Three more rows now name a test other than the one they were drawn with:
   cluster with a ready link refuses the OPEN, which happens when a group the hub never launched
   runs there. ``meet_open_group`` injects such a launch and fails on the open flag that the
   refused OPEN leaves set.
-
-- M24 widens the field a loader record covers by two bits, so a record that ends at the top of
-  its segment is refused. ``unit_boot/random_1`` killed it until the loader's paced loads were
-  added, and it has survived that test since. It fails ``unit_boot/faults``.
 
 M34 and M35 fail ``dr2_committed``, the test that M10 and M11 named. A row that survives its
 test and is not waived is in the known-issues list with its reason.
