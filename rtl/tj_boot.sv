@@ -372,6 +372,7 @@ module tj_boot
 
   // STATUS
   logic [31:0] boot_status;
+  logic [31:0] chain_err_word;
 
   always_comb begin
     boot_status = '0;
@@ -382,11 +383,13 @@ module tj_boot
     boot_status[6:4] = passes_found;
     boot_status[10:8] = passes_bad;
     boot_status[31:16] = applied_q;
+    chain_err_word = '0;
+    chain_err_word[N_CLUSTERS-1:0] = chain_err_q;
   end
 
   assign busy_o = state_q != BT_DONE;
   assign done_o = state_q == BT_DONE;
-  assign status_o = {32'(chain_err_q), boot_status};
+  assign status_o = {chain_err_word, boot_status};
   assign err_valid_o = err_valid_q;
   assign err_code_o = err_code_q;
 

@@ -138,7 +138,7 @@ module tj_boot_chains
     pop_o = '0;
     for (int k = 0; k < DISPATCH; k++) begin
       int room;
-      target[k] = CL_SEL_W'(head_i[k].cluster);
+      target[k] = head_i[k].cluster[CL_SEL_W-1:0];
       room = ARMED - int'(count_q[target[k]]);
       for (int j = 0; j < k; j++) begin
         if (target[j] == target[k]) begin
