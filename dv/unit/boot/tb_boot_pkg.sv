@@ -73,15 +73,20 @@ package tb_boot_pkg;
       return total;
     endfunction
 
+    // Marker and the longest chain, every chain starting in the same cycle
     function int shift_cycles();
-      int total = 16;
-      for (int slot = 0; slot < mems; slot++) begin
-        int longest = 0;
-        for (int c = 0; c < clusters; c++)
-        if (seg_len(c, mems - 1 - slot) > longest) longest = seg_len(c, mems - 1 - slot);
-        total += longest;
-      end
-      return total;
+      int longest = 0;
+      for (int c = 0; c < clusters; c++) if (chain_len(c) > longest) longest = chain_len(c);
+      return MARKER_W + longest;
+    endfunction
+
+    // Stream position of a spare's enable bit in its cluster's chain
+    function int field_offset(int cluster, int mem, bit col, int spare);
+      int offset = 0;
+      for (int m = mems - 1; m > mem; m--) offset += seg_len(cluster, m);
+      if (col) offset += spare_rows(cluster, mem) * (1 + row_bits(cluster, mem)) + spare * 9;
+      else offset += spare * (1 + row_bits(cluster, mem));
+      return offset;
     endfunction
 
     function void random_types();
@@ -141,35 +146,6 @@ package tb_boot_pkg;
       segment_bits(cluster, mems - 1 - slot, states[cluster][mems-1-slot], bits);
     endfunction
 
-    // Stream position of the spare's enable bit in its cluster's chain data.
-    function int field_offset(boot_record_t r);
-      int offset = 0;
-      for (int slot = 0; slot < mems - 1 - r.mem; slot++) offset += seg_len(r.cluster, mems - 1 - slot);
-      if (r.col) return offset + spare_rows(r.cluster, r.mem) * (1 + row_bits(r.cluster, r.mem)) + r.spare * 9;
-      return offset + r.spare * (1 + row_bits(r.cluster, r.mem));
-    endfunction
-
-    // Order of need: field offset, then cluster. Records naming no spare of
-    // the chip may go anywhere, and the loader drops them.
-    function longint need_key(boot_record_t r);
-      if (!present(r)) return 0;
-      return (longint'(field_offset(r)) << 16) | longint'(r.cluster);
-    endfunction
-
-    // Insertion by key, stable among equal keys.
-    function void sort_records(ref boot_record_t records[$]);
-      boot_record_t sorted[$];
-      longint keys[$];
-      foreach (records[k]) begin
-        longint key = need_key(records[k]);
-        int at = sorted.size();
-        while (at > 0 && keys[at-1] > key) at--;
-        sorted.insert(at, records[k]);
-        keys.insert(at, key);
-      end
-      records = sorted;
-    endfunction
-
     function bit present(boot_record_t r);
       return r.cluster < clusters && r.mem < mems;
     endfunction
@@ -183,6 +159,34 @@ package tb_boot_pkg;
       );
     endfunction
   endclass
+
+  // RECORD ORDER
+  // Field offset, then cluster. A record that names no spare of the chip has
+  // no offset, and the loader drops it wherever it stands. One naming an
+  // absent cluster or memory goes to the front of its pass, one naming a
+  // spare its type lacks to the end, so both places are tried.
+  function automatic longint order_key(boot_record_t r, boot_layout layout);
+    longint name = (longint'(r.cluster) << 16) | (longint'(r.mem) << 8) | (longint'(r.col) << 4) |
+        longint'(r.spare);
+    if (!layout.present(r)) return -(longint'(1) << 40) + name;
+    if (!layout.loadable(r)) return (longint'(1) << 40) + name;
+    return (longint'(layout.field_offset(r.cluster, r.mem, r.col, r.spare)) << 8) | longint'(r.cluster);
+  endfunction
+
+  typedef struct {
+    longint key;
+    boot_record_t record;
+  } keyed_record_t;
+
+  typedef boot_record_t record_queue_t[$];
+
+  function automatic record_queue_t sorted_records(record_queue_t records, boot_layout layout);
+    keyed_record_t keyed[$];
+    foreach (records[k]) keyed.push_back('{key: order_key(records[k], layout), record: records[k]});
+    keyed.sort() with (item.key);
+    foreach (keyed[k]) records[k] = keyed[k].record;
+    return records;
+  endfunction
 
   // FUSE IMAGE
   class fuse_image;
