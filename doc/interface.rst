@@ -3324,7 +3324,8 @@ counted as found and bad. BOOT_STATUS reports what the walk found:
   the array. Bit 2 is set when there is at least one.
 - Records applied counts the records of valid passes that name a spare, as
   the merge takes them in the first load. A record that a later pass
-  overrides is counted too, and a record that names no spare is not.
+  overrides or that the merge drops as out of order (see below) is counted
+  too, and a record that names no spare is not.
 
 A record names a spare only when it names a present cluster (below
 N_CLUSTERS), a present memory (below N_MEMS) and a spare that the memory's

@@ -25,7 +25,7 @@ module tj_boot_stream
     output logic push_o,
     output fuse_record_t push_record_o,
     input logic push_ready_i,
-    output logic named_o,  // a record naming a spare, taken in order
+    output logic named_o,  // a record naming a spare, taken from its stream
     output logic order_late_o,  // a record behind the last one pushed
     output logic [CLUSTER_W-1:0] order_cluster_o,
     output logic [OFFSET_W-1:0] last_offset_o,
@@ -206,7 +206,7 @@ module tj_boot_stream
   end
 
   assign push_o = emit;
-  assign named_o = !unusable && merge_ready && !behind && (shadowed || push_ready_i);
+  assign named_o = !unusable && merge_ready && (shadowed || behind || push_ready_i);
   assign push_record_o = head_record[pick];
   assign order_late_o = !unusable && merge_ready && !shadowed && behind;
   assign order_cluster_o = head_record[pick].cluster;
