@@ -80,8 +80,12 @@ Two more rows now name a test other than the one they were drawn with:
   runs there. ``meet_open_group`` injects such a launch and fails on the open flag that the
   refused OPEN leaves set.
 
-M34 and M35 fail ``dr2_committed``, the test that M10 and M11 named. A row that survives its
-test and is not waived is in the known-issues list with its reason.
+M34 and M35 fail ``dr2_committed``, the test that M10 and M11 named. M37, M38 and M39 fail
+``unit_boot/random_1``, the test they name. M37 writes each record into the field registers of
+every cluster but its own and trips the bound on their count, M38 dispatches no record, so the
+boot never ends and the test's watchdog stops it, and M39 ends the length walk at once, so every
+OPEN carries length 0. A row that survives its test and is not waived is in the known-issues
+list with its reason.
 
 Proofs of equivalence
 ---------------------
