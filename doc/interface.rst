@@ -3373,41 +3373,65 @@ Step                           Cycles    Source
 ============================== ========= ======================================
 link ready                     42        LINK_DRAIN and the DN_SYNC round trip
 walk                           about 600 120 words, about five cycles each
-records before the start       about 540 every record merged, or the store
-                                         nearly full
+records before the start       480 to    every record merged, or the store
+                               650       nearly full
 shift                          4,255     marker and 2,112 data bits, two
                                          cycles apart
 update and release             15        LCH_UPDATE round trip, DN_RELEASE
-total, worst layout            5,587     unit_boot stuck_enable in make test
+total, worst layout            5,557     unit_boot stuck_enable in make test
 ============================== ========= ======================================
 
 Every budget case of unit_boot (make test) measured the figures below.
-Each case loads every healthy chain once.
+Each case loads every healthy chain once, and a case with several boots
+gives the range over them.
 
 ================================ =========================
 Case                             repair-done after (cycles)
 ================================ =========================
-budget_1, budget_2               5,443 and 5,483
-budget_mixed                     5,531
-budget_crowded                   5,435
-budget_types                     2,967
-budget_pr1                       5,409
-budget_pr2                       5,527
-budget_pr3a, budget_pr3b         5,525 and 5,533
-budget_one_cluster               5,321
+budget_1, budget_2               5,387 and 5,405
+budget_mixed                     5,475
+budget_crowded                   5,395
+budget_types                     2,561 and 2,923
+budget_pr1                       5,369
+budget_pr2                       5,495
+budget_pr3a, budget_pr3b         5,501 and 5,497
+budget_one_cluster               5,275
 budget_four_passes               5,555
-budget_dense_fields              2,639
-budget_reset                     5,551
-stuck_enable, stuck_enable_high  5,587 and 5,543
+budget_dense_fields              2,599
+budget_reset                     5,495 to 5,501
+stuck_enable                     5,407 to 5,557
+stuck_enable_high                5,451 to 5,495
 ================================ =========================
+
+At the top level the full-size testbench (32 clusters of 32 memories, every
+option) places the same 32 memories in every cluster, rotated by one place
+per cluster, so the types of one slot differ between clusters and every
+chain holds 1,472 data bits. Its fuse model answers four cycles after the
+strobe. With 150 records in four passes it measured the figures below.
+
+========== ============ =========================== ===================
+Stages     Test         repair-done after (cycles)  Run by
+========== ============ =========================== ===================
+0 and 0    boot_accept  3,271                       make boot-full
+2 and 2    boot_accept  3,257                       make test
+4 and 4    boot_accept  3,319                       make boot-full
+0 and 0    boot_reset   3,309 for every reboot      make boot-full
+2 and 2    boot_reset   3,315 for every reboot      make boot-full
+4 and 4    boot_reset   3,241 for every reboot      make boot-full
+========== ============ =========================== ===================
+
+boot_reset writes its 150 records in three passes and resets the chip at
+30, 60, 80, 95 and 99 % of a clean boot. The reboot after each reset, and
+the boot after a hub reset alone halfway through one, must give the
+registers of the model's merge.
 
 The OPEN answers come back during the walk. The start waits for the store,
 not for a lead computed in advance. The store and the field registers hold
 80 records plus two per cluster, so at 150 records the store fills before
-every record is merged only when the records crowd into few clusters. Those clusters
-need their records more slowly than the array delivers them. The store
-feeds four records a cycle, so it keeps up with 32 clusters that each need
-a record every ten cycles (5-bit row fields).
+every record is merged only when the records crowd into few clusters.
+Those clusters need their records more slowly than the array delivers
+them. The store feeds four records a cycle, so it keeps up with 32
+clusters that each need a record every ten cycles (5-bit row fields).
 
 Staging
 ^^^^^^^

@@ -44,62 +44,37 @@ Checks not in CI yet
   (fullsize_full) runs boot_accept at two link stages in CI
   (``fullsize_full.list``). boot_accept at 0 and 4 stages and boot_reset
   at 0, 2 and 4 stages stay in ``fullsize_full.boot.list`` and run only in
-  make boot-full, because boot_reset takes 530 to 610 s. The pre-build
-  step verilates tj_cluster once, at 32 memories and with its bound
-  checkers, as a Verilator library (44 to 80 s with two threads in our runs), and the
-  bench links that one model at all 32 positions. The bench is built
-  without coverage, so its counters do not enlarge the build.
+  make boot-full, because boot_reset takes 1,206 to 2,169 s on a loaded
+  machine. The pre-build step verilates tj_cluster once, at 32 memories and
+  with its bound checkers, as a Verilator library, and the bench links that
+  one model at all 32 positions. The bench is built without coverage, so its
+  counters do not enlarge the build.
 
-  We measured the bench's build and its boot_accept_s2 run with two
-  threads from a cold compiler cache, before and after the memory index of
-  tj_collar became a port (mem_index_i). CPU time is GNU time's user and
-  system time for the pre-build step, verilation and C++ compile. The
-  machine was loaded with other jobs, so the wall times are long.
+  make boot-full with two jobs, from no compiler cache, built the bench in
+  1,186 s (pre-build step, verilation and C++ compile) and peaked at
+  6.8 GB of resident memory summed over its processes (1.9 GB in
+  verilation, the largest one), while two layouts and other builds kept 12
+  to 19 jobs runnable on the eight cores. Its tests, and boot_accept at two
+  stages on the same build, took these wall times:
 
-  .. list-table::
-     :header-rows: 1
-     :widths: 22 14 22 14 12 10 10
+  =============== ======= =========
+  Test            Stages  Wall time
+  =============== ======= =========
+  boot_accept     0       394 s
+  boot_accept     2       218 s
+  boot_accept     4       361 s
+  boot_reset      0       2,049 s
+  boot_reset      2       2,169 s
+  boot_reset      4       1,206 s
+  =============== ======= =========
 
-     * - Commit
-       - Coverage
-       - C++ written
-       - Build CPU
-       - Build wall
-       - Peak
-       - Test run
-     * - 8e6a025 (MEM_INDEX)
-       - on
-       - 280 MB, 1,036 files
-       - 26.0 min
-       - 1,411 s
-       - 1.9 GB
-       - 133 s
-     * - 4b4a4ed (mem_index_i)
-       - off
-       - 222 MB, 713 files
-       - 24.8 min
-       - 1,272 s
-       - 1.8 GB
-       - 99 s
-     * - 4b4a4ed (mem_index_i)
-       - on
-       - 265 MB, 958 files
-       - not measured
-       - not measured
-       - not measured
-       - not run
-
-  The build with coverage after the change was stopped after verilation.
-  Without coverage the bench wrote 224 MB before the change, so the port
-  saved almost nothing. The bench now has five collar geometries where it
-  had 32 variants, but Verilator 5.052 still writes the scheduling code of
-  every collar and every collar checker once per instance, under the
-  instance's name, for all 1,024 memories. The simulation runs at about
-  90 cycles a second, four fifths of it in the bench rather than in the
-  clusters. A cheaper bench needs the collars out of the top-level model,
-  for example inside the cluster library, which we have not tried. The
-  min build at full size (fullsize) still places tj_cluster inline and has
-  no list.
+  Verilator 5.052 writes the scheduling code of every collar and every
+  collar checker once per instance, under the instance's name, for all
+  1,024 memories, so the simulation ran at 60 to 110 cycles a second on
+  the loaded machine. A cheaper bench needs the collars out of the
+  top-level model, for example inside the cluster library, which we have
+  not tried. The min build at full size (fullsize) still places tj_cluster
+  inline and has no list.
 - **Cluster as a hierarchical block.** Verilating tj_cluster once as a
   Verilator hierarchical block (hier_block) would make the cost one cluster.
   With Verilator 5.052 it does not work yet:
@@ -120,30 +95,28 @@ Checks not in CI yet
     found why. A small case with a parameterized block, a parameter from a
     package, a bind and -finline does use its block.
 
-- **Boot time at 1,024 memories.** Measured at the top level with make
-  test (fullsize_full boot_accept_s2, seed 42): 150 records in four passes
-  give repair-done 3,713 cycles after reset release at two link stages,
-  against the 6,000 required. The full-size layout has pad slots, so the
-  loader opens its chains with LCH_OPEN, and the length check of 879 bits
-  runs during and after the walk. It was 2,785 cycles with plain opens
-  that had no length check. With LCH_OPEN_PACED on every chain of this
-  layout the first loads waited after the pad slots and every chain was
-  loaded a second time, for 6,479 cycles, which is why a slot shorter than
-  16 bits now selects LCH_OPEN. The bench's build took 988 s, and build
-  and test about 24 CPU minutes, at 1.8 GB. The 0 and 4 stage figures
-  (1,931 and 1,905) and the boot_reset reboot time (1,877 cycles at 0
-  stages) are from an earlier make boot-full run, before the spacing and
-  the length check, and have not been repeated. Every repair port, and the
-  chain read-back of clusters 0 and 31, equals the model's merge of the
-  valid passes. The +records argument of boot_accept and boot_reset counts
-  fuse records, and every full-size entry asks for 150.
-- **Boot with a second load.** A paced load that has to wait for its
-  records, for example from a slow fuse array or with many records in one
-  slot, fails by the pace rule and is loaded again after LCH_OPEN. The
-  repairs are right, but the boot then pays the length check and a whole
-  second load. unit_boot paced runs this case on 12 boots of the small
-  bench and does not check its time. See boot time for some layouts under
-  Targets missed for a case with a fuse array answering in four cycles.
+- **Boot time at 1,024 memories.** Every layout measured boots within the
+  6,000 cycles (see the specification's Timing). The loader's unit bench,
+  with 2,112-bit chains, 150 records in four passes and two link stages,
+  gives 2,561 to 5,557 cycles over its budget cases (make test). The
+  full-size top-level bench, whose chains hold 1,472 data bits and whose
+  types differ between clusters in every slot, gives 3,271, 3,257
+  and 3,319 cycles at 0, 2 and 4 stages (make boot-full and make test), and
+  every reboot of boot_reset came within 3,315 cycles. Every repair port,
+  and the chain read-back of clusters 0 and 31, equals the model's merge of
+  the valid passes, also after each reset during the boot. No top-level
+  bench has 2,112-bit chains, so the worst layouts run on the unit bench
+  only, and at two stages only. From 0 to 4 stages the top-level figure
+  rises by 48 cycles, which would put the worst unit case near 5,580 at four
+  stages. That has not been run.
+- **Boot with a second load.** A chain whose first load had a late record
+  is closed and loaded again after LCH_OPEN and its length check, so that
+  boot pays the check and a whole second load. No budget case had a late
+  record. A fuse array slower than required can cause one, and unit_boot
+  paced runs that case without a time limit (its slow-array boots take up
+  to 69,918 cycles). A pass out of key order also makes its cluster late,
+  and since its record is out of order again in the second load, that
+  cluster fails the boot only after the second load.
 - **Acceptance run with fuses.** make accept runs the 2,000 chips of the
   build with fuses (small_full.accept.list), where each chip programs a
   pass, decodes the image, reboots and re-tests. A partial run flagged
@@ -219,30 +192,6 @@ Checks not in CI yet
 Targets missed
 --------------
 
-- **Boot time for some layouts.** The 6,000-cycle boot is met at the
-  full-size layout of the testbench (3,713 cycles, see boot time at 1,024
-  memories), but two kinds of layout miss it since chains are opened with
-  a length check or paced. Both were measured with make test (unit_boot,
-  150 records in four passes, fuse answer in four cycles, two link stages),
-  and every repair register still equals the model's:
-
-  - Every chain is opened with LCH_OPEN when a slot is shorter than 16 bits
-    or the slots differ between clusters. With 1,023 memories of 66-bit
-    segments and one memory without spares (memory 0 of cluster 5), the
-    length check of the 2,112-bit chains delays the first shift to cycle
-    4,320, and repair-done comes after 8,589 cycles (unit_boot
-    budget_mixed, seed 10). Plain opens booted this layout in about 5,000
-    by our reasoning, which has not been simulated.
-  - At one type of 66-bit segments, with 60 of the 150 records in slot 1
-    (two spare rows of memory 30 in each of clusters 0 to 29), the records
-    of slot 1 are not read in time, every paced load of the 32 chains fails
-    its pace rule, and the second load brings repair-done to 13,617 cycles
-    (unit_boot budget_crowded, seed 11).
-
-  A fix would pace each cluster's stream on its own, so that no cluster
-  idles in a short slot, and read a slot's records well ahead of it. It is
-  not built. unit_boot budget_1 and budget_2 (4,979 and 4,973 cycles) use
-  one segment length and no crowded slot.
 - **Cluster layout.** make pnr-cluster lays out tj_cluster whole at two
   memories, with its four analyzers placed as macros of the tj_bira layout
   (routed up to M5 under its own ring, see the README). It has not
@@ -430,18 +379,22 @@ Weaknesses found by reasoning
   measured 80 to 83 cycles with 16 words ahead. No test sends RESULT reads
   or stray beats during such an abort. tj_cluster_chk and tj_hub_link_chk
   assert the bound in every simulation.
-- **Out-of-order records.** The loader drops a record that arrives after
-  its slot has been shifted, as its specification says. The model's merge
-  keeps it. Only a hand-made fuse image can hold such a record, because the
-  fuse controller writes records in chain order.
+- **Out-of-order records.** The merge drops a record whose key is not
+  above the last one merged, so a pass out of key order fails its clusters
+  (see boot with a second load), while the model's merge keeps the record.
+  Only a hand-made fuse image can hold such a record, because the fuse
+  controller writes records in key order.
 - **Refused DN_LAUNCH answers.** A cluster keeps one pending refused
   UP_DONE. Two refused launches before the first answer leaves would give
   one answer. The hub never sends a second launch before the first is
   answered, so only injected beats can reach this.
-- **Boot staging.** The loader's fuse-data staging (slot buffers, stream
-  windows, walk window, record pipeline) is 2,787 bits at 32 clusters,
-  inside the 4 kbit allowed. Counting every flop of the loader, control
-  included, it holds 4,547.
+- **Boot staging.** The loader holds 3,973 bits of fuse contents and
+  records at 32 clusters (see the specification's Staging), inside the
+  4 kbit allowed. The count takes every flop that holds fuse data or a
+  record. Yosys finds 18,302 flop bits in the loader after proc at 32
+  clusters of 32 memories. 12,288 of them are the table of slot offsets,
+  filled from the type table and TYPE_MAP after reset, which holds no fuse
+  data, and the rest are type geometry, cursors, chain lengths and control.
 - **START while an APB chain is open.** START is now refused with ERR_BUSY
   while an APB chain access is open, where the earlier specification let
   the run start, because the cluster refuses a launch while its chain is
