@@ -428,15 +428,18 @@ real-power check at the collars runs in every test.
      - small, small_full
      - chain_en_i of one collar held at 0 or 1 through plain loads that pause. Over APB the
        collars first get committed spares, then every load pauses 150 to 600 cycles where the
-       marker sits in the held collar, every other load at random elsewhere too. At boot, records
-       of an absent cluster make the loader wait before one slot. A cycle model of the held chain,
-       fed with the shift cycles of a load with the same pauses, chooses data or records whose
-       out-stream passes the stream rules. It must predict every CHAIN_DATA read, and with the
-       enable held at 1 two loads must pass the rules, with up to 16 more crafted loads run until
-       they do (``+crafted``, 0 at four stages, where no data does). The spacing of a load can
-       differ from the one before by a few cycles. Every UPDATE must fail with ERR_CHAIN and leave
-       every active register
-       as it was, and the boot must report the cluster in BOOT_CHAIN_ERR and keep its collars busy.
+       marker sits in the held collar, every other load at random elsewhere too. A cycle model
+       of the held chain, fed with the shift cycles of a load with the same pauses, chooses data
+       whose out-stream passes the stream rules. It must predict every CHAIN_DATA read, and with
+       the enable held at 1 two loads must pass the rules, with up to 16 more crafted loads run
+       until they do (``+crafted``, 0 at four stages, where no data does). The spacing of a load
+       can differ from the one before by a few cycles. At boot, records of an absent cluster stand
+       ahead of one slot and the held cluster's records are chosen the same way from the shift
+       cycles of the previous boot. A first load keeps its pace, so when the held chain's L + 16
+       shifts come exactly two cycles apart, the model must find no data at all that passes the
+       rules at that spacing. A boot that pauses must instead carry an image that passes them.
+       Every UPDATE must fail with ERR_CHAIN and leave every active register as it was, and the
+       boot must report the cluster in BOOT_CHAIN_ERR and keep its collars busy.
    * - random_chips_fuse
      - small_full
      - Seeded chips that program a pass, decode the image, reboot and re-test.

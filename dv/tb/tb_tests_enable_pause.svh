@@ -263,10 +263,13 @@ endclass
 
 // BOOT LOAD
 // The held cluster's records are chosen for the timing of the boot, and records of an absent
-// cluster (which the loader reads and drops) placed ahead of one slot make the loader wait for
-// that slot. The timing is taken from a boot with the same image, until the image repeats.
+// cluster (which the loader reads and drops) are placed ahead of one slot. The timing is taken
+// from a boot with the same image, until the image repeats. A first load keeps its pace, so the
+// loader should not wait for that slot. A boot whose shifts of the held chain come exactly two
+// cycles apart proves the case for every image when the cycle model finds no data that passes
+// the stream rules at that spacing.
 class test_boot_enable_pause extends tb_enable_pause_test;
-  int wait_slot = 2;  // slot the loader waits for
+  int wait_slot = 2;  // slot the filler records stand ahead of
   int filler = 40;  // records of the absent cluster ahead of that slot
 
   virtual task run_case();
@@ -279,7 +282,10 @@ class test_boot_enable_pause extends tb_enable_pause_test;
     bit ok;
     bit done;
     bit settled = 0;
+    bit paced;
+    bit possible;
     int round;
+    int last = 0;  // the boot whose shifts are judged
 
     require_fuse(ok);
     if (!ok) return;
@@ -299,6 +305,7 @@ class test_boot_enable_pause extends tb_enable_pause_test;
       from = tb_link_pkg::shift_log[cluster].size();
       boot(done);
       if (!done) return;
+      last = round;
       shifts_since(from, shifts);
       $display("[%0d] %s, boot %0d: %0d records, %0d shifts, gaps%s", cycle, label, round, records.size(),
                shifts.size(), gap_text(shifts));
@@ -310,11 +317,20 @@ class test_boot_enable_pause extends tb_enable_pause_test;
 
     // the last boot ran with the image its timing asks for, when one was found
     ok = predicted(shifts, data, stream);
-    $display("[%0d] %s: boot %0d %s, stream rules %s", cycle, label, round - 1, settled ? "crafted" : "not crafted",
-             ok ? "pass" : "fail");
-    if (stuck) env.check(settled && ok, $sformatf("%s: no record image passes the stream rules, so the case proves nothing",
-                                                  label));
-    check_load(merged, "boot with the loader waiting");
+    paced = shifts.size() == chain.length + 16 && gap_text(shifts) == " none";
+    begin
+      int any[int];
+      possible = plan_data(shifts, any);
+    end
+    $display("[%0d] %s: boot %0d %s, stream rules %s, %s", cycle, label, last,
+             settled ? "crafted" : "not crafted", ok ? "pass" : "fail",
+             paced ? "paced with no gap" : "paused");
+    if (stuck && paced)
+      env.check(!possible, $sformatf("%s: the boot kept its pace, yet data exists that passes the stream rules", label));
+    else if (stuck)
+      env.check(settled && ok, $sformatf("%s: no record image passes the stream rules, so the case proves nothing",
+                                         label));
+    check_load(merged, "boot with filler records");
   endtask
 
   // Records of the held cluster's states, with filler records ahead of the waiting slot.
