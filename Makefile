@@ -181,6 +181,10 @@ PNR_bira := tj_bira_syn syn/bira/tj_bira_syn.f ""
 PNR_cluster := tj_cluster syn/cluster/tj_cluster_macro.f "N_MEMS 2"
 PNR_MACRO_cluster := bira
 PNR_AS_MACRO := bira
+# tj_cluster flat at two memories. Its four analyzers and its diagnosis buffer keep it past 40,000 cells
+# at any size, so here they are register stand-ins and are covered by their own layouts.
+PNR_BLOCKS += cluster_flat
+PNR_cluster_flat := tj_cluster syn/cluster/tj_cluster_fold.f "N_MEMS 2"
 PNR_sequencer := tj_seq_march_syn syn/cluster/tj_seq_march_syn.f ""
 PNR_cluster_link := tj_cluster_link rtl/tj_min.f "N_MEMS 32"
 PNR_cluster_diag := tj_cluster_diag rtl/tj_min.f ""
@@ -209,6 +213,7 @@ pnr-regs: export CORE_UTILIZATION := 20
 # flattened, the constant and narrow operands (a constant 1, the 16-bit budget, 10-bit weights) shrink
 # them to 36,060 cells for the whole block.
 pnr-sched: export SYNTH_HIERARCHICAL := 0
+pnr-cluster_flat: export SYNTH_HIERARCHICAL := 0
 # The cluster's grid puts an M5/M6 ring around the core for the analyzer macros, which needs
 # about 1.7 um between core and die against the flow's 1 um.
 pnr-cluster: private export CORE_MARGIN := 2
