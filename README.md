@@ -60,8 +60,9 @@ testbench models. Ports, links, registers and algorithms are specified in
 - eFuse controller with triple-count headers, CRC-16 passes, overflow
   refusal before any bit is blown, timed program pulses with read-back, and
   commit of the programmed spares.
-- Power-on loader that checks every pass, merges up to four passes and shifts
-  all chains in parallel from per-cluster slot buffers.
+- Power-on loader that checks every pass, merges up to four passes from one
+  shared store in chain order, and loads every chain at the same pace from
+  the same start cycle.
 - IEEE 1149.1 TAP with register access and an IEEE 1687-style network of one
   segment-insertion bit per cluster.
 - Fail log of 512 raw failing words with an exact overflow count.
@@ -179,12 +180,21 @@ flow's reports. A block must stay under 40,000 cells, so:
 
 - tj_collar is laid out whole at its largest geometry.
 - tj_bira is laid out alone as a macro, which routes only up to M5 under
-  its own power ring, and tj_cluster at two memories places four copies of
-  it. The cluster layout has not completed: its latest run stopped in
-  clock tree synthesis, where the hold repair could not place its buffers.
-  Of its smaller units tj_rchain, tj_cluster_rx, tj_cluster_link (at 32
-  memories), tj_cluster_diag and tj_link_pipe have been laid out alone (see
+  its own power ring. tj_cluster at two memories with four copies of that
+  macro (pnr-cluster) has not completed. Its latest run stopped in clock
+  tree synthesis, where the hold repair could not place its buffers (see
   the known issues).
+- tj_cluster is laid out flat at two memories (pnr-cluster_flat). Its four
+  analyzers and its diagnosis buffer keep it past 40,000 cells at any size,
+  so in this layout they are register stand-ins
+  (`syn/cluster/tj_bira_fold.sv`, `syn/cluster/tj_cluster_diag_fold.sv`).
+  Every input of a stand-in ends in a flop and every output starts at one,
+  as the analyzer's outputs do. The layout holds the cluster's own logic
+  (lane register, command register, diagnosis push) with tj_cluster_rx,
+  tj_cluster_link, tj_group_seq, tj_march and tj_rchain. It routed with no
+  router DRC violation and no negative slack at either corner.
+- tj_cluster_diag, tj_rchain, tj_cluster_rx, tj_cluster_link (at 32
+  memories) and tj_link_pipe are also laid out alone.
 - tj_group_seq and tj_march are laid out together. Their 2,914 port bits
   do not fit around a die of their size, so the shell
   (`syn/cluster/tj_seq_march_syn.sv`) loads every unit input from eight
@@ -212,6 +222,8 @@ included. The commit column names the RTL each figure was measured on.
 | tj_collar | 8,192 x 144, latency 3, 4 + 2 spares | BC | 3,369 | 434 | 47% | +1,412 | +44.0 | 0 | 389eb7a | `make pnr` (pnr-collar) |
 | tj_bira | alone, as a macro routed up to M5 | WC | 22,447 | 2,815 | 41% | +829 | +43.6 | 0 | 321f209 | `make pnr` (pnr-bira) |
 | tj_bira | alone, as a macro routed up to M5 | BC | 22,447 | 2,815 | 41% | +1,494 | +46.9 | 0 | 321f209 | `make pnr` (pnr-bira) |
+| tj_cluster, flat | 2 memories, analyzers and diagnosis buffer as register stand-ins | WC | 23,733 | 3,359 | 43% | +1,005 | +47.3 | 0 | 12f46e6 | `make pnr` (pnr-cluster_flat) |
+| tj_cluster, flat | 2 memories, analyzers and diagnosis buffer as register stand-ins | BC | 23,733 | 3,359 | 43% | +1,548 | +35.7 | 0 | 12f46e6 | `make pnr` (pnr-cluster_flat) |
 | tj_group_seq with tj_march | shift-lane shell, 18 pins | WC | 11,867 | 2,250 | 42% | +1,362 | +44.3 | 0 | 0576a00 | `make pnr` (pnr-sequencer) |
 | tj_group_seq with tj_march | shift-lane shell, 18 pins | BC | 11,867 | 2,250 | 42% | +1,744 | +27.6 | 0 | 0576a00 | `make pnr` (pnr-sequencer) |
 | tj_rchain | as built | WC | 794 | 95 | 43% | +1,724 | +51.8 | 0 | 281572f | `make pnr` (pnr-rchain) |
