@@ -165,7 +165,7 @@ direction.
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 66 s on two threads | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived: the loader's rows M37 to M39 in their own run on the new loader, the other 30 in the targeted runs after the last CI run | `make mutants` |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 18 blocks routed so far (Layout below); tj_cluster stopped in clock tree synthesis, and tj_sched is not finished (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 19 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers; tj_cluster with analyzer macros stopped in clock tree synthesis, tj_sched is not finished, and tj_boot, tj_fuse, tj_hub_link and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 54 min 59 s for a clean clone of ad32aa2 while three layout jobs ran beside it (not met, see the known issues); that run had four unexpected results, fixed after it, and was not repeated on the final commit | `.ci/run` |
 | CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; not measured since (see the known issues) | `.ci/run` |
 
