@@ -165,7 +165,7 @@ direction.
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 66 s on two threads | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived: the loader's rows M37 to M39 in their own run on the new loader, the other 30 in the targeted runs after the last CI run | `make mutants` |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 19 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers; tj_cluster with analyzer macros stopped in clock tree synthesis, tj_sched is not finished, and tj_boot, tj_fuse, tj_hub_link and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; tj_cluster with analyzer macros stopped in clock tree synthesis, and tj_boot, tj_fuse, tj_hub_link and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 54 min 59 s for a clean clone of ad32aa2 while three layout jobs ran beside it (not met, see the known issues); that run had four unexpected results, fixed after it, and was not repeated on the final commit | `.ci/run` |
 | CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; not measured since (see the known issues) | `.ci/run` |
 
@@ -208,6 +208,10 @@ flow's reports. A block must stay under 40,000 cells, so:
   pin-heavy shells get a lower utilization so their pins fit around the
   die. The hub units not laid out yet, and the hub units whose RTL changed
   after their layout, are listed in the known issues.
+- tj_sched is laid out whole through its shell at two clusters of four
+  memories, synthesized flat (pnr-sched), which also places the
+  repair-done flop and the OR gates that tj_top's wiring leaves to it.
+  Its comparator, scan and timing units were laid out alone before.
 - tj_top itself is only wiring between its units. The repair-done flop
   and the OR gates of the chain owner and the link error sit in tj_sched.
   make pnr first synthesizes tj_top with its hierarchy kept and fails if
@@ -240,6 +244,8 @@ included. The commit column names the RTL each figure was measured on.
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
 | tj_tap | 2 clusters | WC | 4,987 | 737 | 43% | +1,464 | +29.6 | 0 | c2fa9f3 | `make pnr` (pnr-tap) |
 | tj_tap | 2 clusters | BC | 4,987 | 737 | 43% | +1,740 | +26.4 | 0 | c2fa9f3 | `make pnr` (pnr-tap) |
+| tj_sched | 2 clusters of 4 memories, flat | WC | 36,098 | 4,440 | 41% | +535 | +62.8 | 0 | fcda8ca | `make pnr` (pnr-sched) |
+| tj_sched | 2 clusters of 4 memories, flat | BC | 36,098 | 4,440 | 41% | +1,372 | +39.4 | 0 | fcda8ca | `make pnr` (pnr-sched) |
 | tj_sched_cmp | as built | WC | 5,869 | 639 | 41% | +816 | +27.7 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_cmp | as built | BC | 5,869 | 639 | 41% | +1,476 | +43.4 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | WC | 7,821 | 890 | 42% | +883 | +43.2 | 0 | 321f209 | `make pnr` (pnr-sched_scan) |
