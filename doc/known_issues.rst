@@ -144,8 +144,8 @@ Checks bounded or outside CI
   register stand-ins for its four analyzers and its diagnosis buffer
   (pnr-cluster_flat), which are laid out alone (pnr-bira,
   pnr-cluster_diag). The README's layout table names the commit each block
-  was laid out on. tj_boot and tj_fuse are being laid out again after
-  their RTL changed.
+  was laid out on. tj_boot is being laid out again after its RTL
+  changed.
   tj_hub_link and tj_regs were laid out before later changes to their RTL
   (the LCH_OPEN length check, and ERR_CHAIN on a failed APB OPEN) and have
   not been laid out again.
