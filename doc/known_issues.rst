@@ -170,12 +170,15 @@ Targets missed
   clock tree does not balance. The flat layout (pnr-cluster_flat) covers
   the cluster's own logic instead, so make pnr, which runs both, fails on
   this block.
-- **CI time.** The last clean-clone ``.ci/run`` measured on eight cores
-  took 54 minutes 59 seconds while three layout jobs ran beside it, against
-  the aim of about 30 minutes. The last one measured on two cores, pinned
-  with taskset, took 74 minutes 40 seconds on an older commit with fewer
-  tests, inside the 90-minute limit. Neither has been measured on the
-  present commit.
+- **CI time.** A clean-clone ``.ci/run`` of a6ea297 (empty HOME, cold
+  compiler cache) passed in 52 minutes 35 seconds on eight cores, against
+  the aim of about 30 minutes, while four layout jobs of one to three
+  threads each ran beside it. Its C++ builds took 11 to 15 minutes each for
+  the top-level benches (883 s for the full-size one), and the longest
+  proof, handshake_mixed_dst_async, 817 s. The run has not been repeated
+  on a quiet machine. The last two-core run, pinned with taskset, took 74
+  minutes 40 seconds on an older commit with fewer tests, inside the
+  90-minute limit, and it has not been measured on the present commit.
 
 Weaknesses found by reasoning
 -----------------------------

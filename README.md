@@ -149,13 +149,13 @@ direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,340 against 5,120 cycles) | `make test` (test_time) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,499 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,293 against 68,438 cycles) | `make test` (test_time) |
-| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | 2,561 to 5,557 cycles over the loader's unit budget cases at two stages, 2,112-bit chains, every healthy chain paced and loaded once; at the top level with 1,472-bit chains and types that differ between clusters, 3,257 cycles at two stages, 3,271 and 3,319 at 0 and 4 | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
+| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | 2,561 to 5,557 cycles over the loader's unit budget cases at two stages, 2,112-bit chains, every healthy chain paced and loaded once; at the top level with 1,472-bit chains and types that differ between clusters, 3,257 cycles at two stages, 3,271 and 3,319 at 0 and 4 (0 and 4 stages measured before the loader's last change, which only counts dropped records in BOOT_STATUS) | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,315 cycles | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
-| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.6% of lines (4,533 of 4,549), 98.4% of branches (1,874 of 1,905) | `make coverage` |
-| Test plan cover points | every point hit | 151 of 151 | `make coverage` |
-| Formal proofs | every property proved | every task passes, some of them bounded (see the known issues) | `make formal` |
+| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,657 of 4,672), 98.2% of branches (1,966 of 2,003) | `make coverage` (in the `.ci/run` of a6ea297) |
+| Test plan cover points | every point hit | 151 of 151 | `make coverage` (in the `.ci/run` of a6ea297) |
+| Formal proofs | every property proved | all 19 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of a6ea297) |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,305 cells, +1,288 ps | `make synth-cluster` |
@@ -163,11 +163,11 @@ direction.
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
-| Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 66 s on two threads | `make model` (outside CI) |
-| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived: the loader's rows M37 to M39 in their own run on the new loader, the other 30 in the targeted runs after the last CI run | `make mutants` |
+| Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 104 s on two threads on a loaded machine | `make model` (outside CI) |
+| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of a6ea297) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; tj_cluster with analyzer macros stopped in clock tree synthesis, and tj_boot, tj_hub_link and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
-| CI time on eight cores | about 30 minutes | 54 min 59 s for a clean clone of ad32aa2 while three layout jobs ran beside it (not met, see the known issues); that run had four unexpected results, fixed after it, and was not repeated on the final commit | `.ci/run` |
-| CI time on two cores | at most 90 minutes | 74 min 40 s for a clean clone of 321f209 pinned with taskset; not measured since (see the known issues) | `.ci/run` |
+| CI time on eight cores | about 30 minutes | 52 min 35 s for a clean clone of a6ea297, 391 passed and 0 failed, while four layout jobs ran beside it (not met, see the known issues) | `.ci/run` |
+| CI time on two cores | at most 90 minutes | not measured on the present commit; 74 min 40 s for a clean clone of the older 321f209 pinned with taskset (see the known issues) | `.ci/run` |
 
 ### Layout
 
