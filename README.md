@@ -155,7 +155,7 @@ direction.
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,657 of 4,672), 98.2% of branches (1,966 of 2,003) | `make coverage` (in the `.ci/run` of a6ea297) |
 | Test plan cover points | every point hit | 151 of 151 | `make coverage` (in the `.ci/run` of a6ea297) |
-| Formal proofs | every property proved | all 19 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of a6ea297) |
+| Formal proofs | every property proved | all 17 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of a6ea297) |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,305 cells, +1,288 ps | `make synth-cluster` |
