@@ -140,7 +140,9 @@ Figures from the fixed-seed runs of `make test`, from the synthesis
 targets and from `make pnr`. Synthesis timing is taken before placement at
 the slow corner, with the reset excluded, so it is an early figure and not a
 sign-off result. The full-size figures of tj_cluster, tj_top and tj_sched
-come from synthesis only. Test time is measured with two link stages in each
+come from synthesis only. The synthesis figures and the netlist checks were
+measured before the loader, fuse controller and scheduler changes of this
+version and have not been repeated on it. Test time is measured with two link stages in each
 direction.
 
 | Figure | Target | Result | Measured by |
