@@ -142,8 +142,8 @@ the slow corner, with the reset excluded, so it is an early figure and not a
 sign-off result. The full-size figures of tj_cluster, tj_top and tj_sched
 come from synthesis only. The synthesis figures and the netlist checks were
 measured before the loader, fuse controller and scheduler changes of this
-version and have not been repeated on it. Test time is measured with two link stages in each
-direction.
+version and have not been repeated on it. Test time is measured with two
+link stages in each direction.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
