@@ -144,11 +144,10 @@ Checks bounded or outside CI
   register stand-ins for its four analyzers and its diagnosis buffer
   (pnr-cluster_flat), which are laid out alone (pnr-bira,
   pnr-cluster_diag). The README's layout table names the commit each block
-  was laid out on. tj_boot is being laid out again after its RTL
-  changed.
-  tj_hub_link and tj_regs were laid out before later changes to their RTL
-  (the LCH_OPEN length check, and ERR_CHAIN on a failed APB OPEN) and have
-  not been laid out again.
+  was laid out on. tj_boot and tj_regs were laid out before later changes
+  to their RTL (the paced loader with a shared store, and ERR_CHAIN on a
+  failed APB OPEN). Their layouts on the present RTL were in detailed
+  routing at our stop.
   The full-size figures of tj_cluster, tj_top and tj_sched come from make
   synth only.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a

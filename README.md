@@ -167,7 +167,7 @@ link stages in each direction.
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 104 s on two threads on a loaded machine | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of a6ea297) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; tj_cluster with analyzer macros stopped in clock tree synthesis, and tj_boot, tj_hub_link and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; tj_cluster with analyzer macros stopped in clock tree synthesis, and tj_boot and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 52 min 35 s for a clean clone of a6ea297, 391 passed and 0 failed, while four layout jobs ran beside it (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | not measured on the present commit; 74 min 40 s for a clean clone of the older 321f209 pinned with taskset (see the known issues) | `.ci/run` |
 
@@ -254,8 +254,8 @@ included. The commit column names the RTL each figure was measured on.
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,821 | 890 | 42% | +1,500 | +34.9 | 0 | 321f209 | `make pnr` (pnr-sched_scan) |
 | tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,880 | 230 | 43% | +1,211 | +61.0 | 0 | c2fa9f3 | `make pnr` (pnr-hub_chain) |
 | tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,880 | 230 | 43% | +1,372 | +50.4 | 0 | c2fa9f3 | `make pnr` (pnr-hub_chain) |
-| tj_hub_link | as built | WC | 6,619 | 742 | 30% | +1,259 | +31.5 | 0 | 68e8617 | `make pnr` (pnr-hub_link) |
-| tj_hub_link | as built | BC | 6,619 | 742 | 30% | +1,680 | +44.8 | 0 | 68e8617 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | WC | 6,619 | 742 | 30% | +1,259 | +31.5 | 0 | 777d401 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | BC | 6,619 | 742 | 30% | +1,680 | +44.8 | 0 | 777d401 | `make pnr` (pnr-hub_link) |
 | tj_fuse | 2 clusters of 4 memories | WC | 8,021 | 1,033 | 41% | +1,257 | +28.0 | 0 | 777d401 | `make pnr` (pnr-fuse) |
 | tj_fuse | 2 clusters of 4 memories | BC | 8,021 | 1,033 | 41% | +1,388 | +42.1 | 0 | 777d401 | `make pnr` (pnr-fuse) |
 | tj_boot | 2 clusters of 4 memories | WC | 12,947 | 1,702 | 40% | +698 | +32.8 | 0 | 281572f | `make pnr` (pnr-boot) |
