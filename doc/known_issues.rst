@@ -122,6 +122,10 @@ Checks bounded or outside CI
   verify pass where the test demanded zero fails although the model
   predicted the verify failure. The test now demands zero fails only after
   a run with a verify pass, and has not been run on all 2,000 chips since.
+  On the present RTL only the first 250 chips of the build without TAP,
+  fuses and diagnosis have run (a6ea297, random_chips_0 of
+  ``small.accept.list``, 1,558 s): every verdict agreed with the model and
+  the solver.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
   Both passed before the loader and fuse controller changes of this

@@ -140,9 +140,9 @@ Figures from the fixed-seed runs of `make test`, from the synthesis
 targets and from `make pnr`. Synthesis timing is taken before placement at
 the slow corner, with the reset excluded, so it is an early figure and not a
 sign-off result. The full-size figures of tj_cluster, tj_top and tj_sched
-come from synthesis only. The synthesis figures and the netlist checks were
-measured before the loader, fuse controller and scheduler changes of this
-version and have not been repeated on it. Test time is measured with two
+come from synthesis only. Except for tj_sched alone, the synthesis figures
+and the netlist checks were measured before the loader, fuse controller and
+scheduler changes of this version and have not been repeated on it. Test time is measured with two
 link stages in each direction.
 
 | Figure | Target | Result | Measured by |
@@ -162,7 +162,7 @@ link stages in each direction.
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,305 cells, +1,288 ps | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 472,917 cells, +718 ps, hold +55 ps | `make synth-top` |
-| tj_sched alone at full size (32 x 32, every option on) | no negative slack | 98,313 cells, +754 ps | `make synth-sched` |
+| tj_sched alone at full size (32 x 32, every option on) | no negative slack | 97,501 cells, +718 ps (hold +74 ps), on a6ea297 | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 104 s on two threads on a loaded machine | `make model` (outside CI) |
