@@ -154,7 +154,7 @@ link stages in each direction.
 | Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | 2,561 to 5,557 cycles over the loader's unit budget cases at two stages, 2,112-bit chains, every healthy chain paced and loaded once; at the top level with 1,472-bit chains and types that differ between clusters, 3,257 cycles at two stages, 3,271 and 3,319 at 0 and 4 (0 and 4 stages measured before the loader's last change, which only counts dropped records in BOOT_STATUS) | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,315 cycles | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
-| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | 0 disagreements without fuses, in the last run before the cluster split; with fuses, all 2,000 chips run and every verdict agrees, where 32 of the first 994 chips were flagged by a re-test check that was too strict and has since been narrowed (see the known issues) | `make accept` |
+| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | on the present RTL only the first 250 chips of the build without fuses: 0 disagreements (a6ea297, 1,558 s); earlier, 0 disagreements without fuses before the cluster split, and with fuses all 2,000 chips agreeing under a re-test check since narrowed (see the known issues) | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,657 of 4,672), 98.2% of branches (1,966 of 2,003) | `make coverage` (in the `.ci/run` of a6ea297) |
 | Test plan cover points | every point hit | 151 of 151 | `make coverage` (in the `.ci/run` of a6ea297) |
 | Formal proofs | every property proved | all 17 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of a6ea297) |
