@@ -224,13 +224,18 @@ $(addprefix top-wiring-,$(BUILDS)): top-wiring-%:
 	$(YOSYS) -q -l $(BUILD)/pnr/top_wiring_$*.log -p "read_slang --keep-hierarchy --top tj_top -G N_CLUSTERS=2 \
 	  -G N_MEMS=4 $(SLANGP_$*) -f $(RTL_F_$*) $(MACROS_$*); hierarchy -top tj_top; proc; opt_clean; \
 	  select -assert-none tj_top/t:\$$*"
-.PHONY: $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix top-wiring-,$(BUILDS))
+.PHONY: $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-same-,$(PNR_BLOCKS)) $(addprefix top-wiring-,$(BUILDS))
 pnr: $(addprefix top-wiring-,$(BUILDS)) $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	TJ_AS_MACRO=$(if $(filter $*,$(PNR_AS_MACRO)),1,0) \
 	  bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$* $(addprefix $(abspath $(BUILD))/pnr/,$(PNR_MACRO_$*))
 pnr-cluster: pnr-bira
+
+# Whether a block's logic is the one laid out at commit OLD, by generic netlists of both trees
+$(addprefix pnr-same-,$(PNR_BLOCKS)): pnr-same-%:
+	@test -n "$(OLD)" || { echo "pnr-same: set OLD to the commit of the layout"; exit 1; }
+	bash syn/block/same.sh $(OLD) $(PNR_$*) $(abspath $(BUILD))/same/$*
 
 # tj_bira alone through the stock flow's synthesis, timed by OpenSTA at the slow corner
 synth-bira:
