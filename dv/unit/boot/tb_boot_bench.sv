@@ -17,6 +17,7 @@ module tb_boot_bench
   localparam int BOOT_TIMEOUT = 200_000;
   localparam int STORE_RECORDS = 80;
   localparam int START_FREE = 9;  // the load may start with this many places free
+  localparam int PASS_RECORDS[MAX_PASSES] = '{38, 38, 37, 37};  // records of a budget image
 
   // A variable loop bound keeps the per-cluster model loops rolled up, which
   // keeps the compile short at 32 clusters.
@@ -690,6 +691,7 @@ module tb_boot_bench
   int reloads;  // healthy chains loaded a second time
   int single_loads;  // boots whose records all fit the store before the start
   int budget_cycles = 6000;
+  int link_stages = 2;  // stages per direction of a budget case
 
   function automatic void setup_random(int n);
     layout.random_types();
@@ -773,18 +775,10 @@ module tb_boot_bench
     endcase
   endfunction
 
-  // Repair-done budget: 150 records in four passes on the widest segments,
-  // two link stages each way.
+  // Random records on the widest segments
   function automatic void setup_budget();
-    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
-    layout.widest_types();
-    default_links(2);
-    fuse_latency = 4;
-    fuse_stall_pct = 0;
-    reset_at = -1;
-    plans.delete();
-    overlong = 1'b0;
-    foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
+    budget_defaults();
+    plan_budget_passes();
   endfunction
 
   // Slow fuse arrays with up to 90 spares named. A chain loses its pace only
@@ -808,19 +802,15 @@ module tb_boot_bench
   // closed and loaded again after a length check. Case 1 adds a chain with a
   // stuck bit, which fails its paced update and is not loaded again.
   function automatic void setup_crowd_slow(int n);
-    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
-    layout.widest_types();
+    budget_defaults();
     random_links();
     fuse_latency = $urandom_range(150, 200);
     fuse_stall_pct = $urandom_range(20, 60);
-    reset_at = -1;
-    plans.delete();
-    overlong = 1'b0;
-    foreach (per_pass[p]) begin
+    foreach (PASS_RECORDS[p]) begin
       pass_plan_t plan;
       bit taken[string];
       plan.flip = -1;
-      while (plan.records.size() < per_pass[p]) begin
+      while (plan.records.size() < PASS_RECORDS[p]) begin
         boot_record_t r = random_record();
         string name;
         r.cluster = $urandom_range(0, 1);
@@ -841,38 +831,24 @@ module tb_boot_bench
   // Budget layout with one memory without spares (memory 0 of cluster 5), so
   // that cluster has a one-bit pad slot and a chain of 2,047 bits.
   function automatic void setup_mixed();
-    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
-    layout.widest_types();
+    budget_defaults();
     layout.types[1].spare_rows = 3'd0;
     layout.types[1].spare_cols = 2'd0;
-    default_links(2);
-    fuse_latency = 4;
-    fuse_stall_pct = 0;
-    reset_at = -1;
-    plans.delete();
-    overlong = 1'b0;
-    foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
+    plan_budget_passes();
   endfunction
 
   // Budget layout with 60 of the 150 records in slot 1, two spare rows of
   // memory 30 in each of clusters 0 to 29, and the rest outside slot 1.
   function automatic void setup_crowded();
-    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
-    layout.widest_types();
-    default_links(2);
-    fuse_latency = 4;
-    fuse_stall_pct = 0;
-    reset_at = -1;
-    plans.delete();
-    overlong = 1'b0;
-    foreach (per_pass[p]) begin
+    budget_defaults();
+    foreach (PASS_RECORDS[p]) begin
       pass_plan_t plan;
       bit taken[string];
       plan.flip = -1;
       for (int k = p; k < 60; k += MAX_PASSES)
       plan.records.push_back('{cluster: k / 2, mem: N_MEMS - 2, col: 0, spare: k % 2,
                              addr: $urandom_range(0, 2047)});
-      while (plan.records.size() < per_pass[p]) begin
+      while (plan.records.size() < PASS_RECORDS[p]) begin
         boot_record_t r = random_record();
         string name = $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
         if (r.mem == N_MEMS - 2 || taken.exists(name)) continue;
@@ -886,26 +862,26 @@ module tb_boot_bench
 
   // Many records on few memories, so the fuse reads outweigh the shifts.
   function automatic void setup_dense();
-    layout.widest_types();
-    default_links(2);
-    fuse_latency = 4;
-    fuse_stall_pct = 0;
-    reset_at = -1;
-    plans.delete();
-    overlong = 1'b0;
+    budget_defaults();
     for (int p = 0; p < MAX_PASSES; p++) plan_pass(35, 1'b0, 1'b0, 1'b1);
   endfunction
 
   // BUDGET LAYOUTS
-  // 150 records in four passes, two link stages each way, fuse data four
-  // cycles after the strobe.
-  function automatic void budget_links();
-    default_links(2);
+  // 150 records in four passes on the widest segments, fuse data four cycles
+  // after the strobe, and link_stages stages on every link in each direction.
+  // A setup calls budget_defaults first and then changes what differs.
+  function automatic void budget_defaults();
+    layout.widest_types();
+    default_links(link_stages);
     fuse_latency = 4;
     fuse_stall_pct = 0;
     reset_at = -1;
     plans.delete();
     overlong = 1'b0;
+  endfunction
+
+  function automatic void plan_budget_passes();
+    foreach (PASS_RECORDS[p]) plan_pass(PASS_RECORDS[p], 1'b0, 1'b0, 1'b1);
   endfunction
 
   function automatic boot_record_t spare_of(int c, int m, bit col, int spare);
@@ -945,7 +921,7 @@ module tb_boot_bench
   // Every type at random places, with two types without spares and two with
   // segments under 16 bits.
   function automatic void setup_types();
-    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
+    budget_defaults();
     layout.random_types();
     layout.types[0].spare_rows = 3'd0;
     layout.types[0].spare_cols = 2'd0;
@@ -955,8 +931,7 @@ module tb_boot_bench
     layout.types[2].spare_cols = 2'd0;
     layout.types[3].spare_rows = 3'd0;
     layout.types[3].spare_cols = 2'd1;
-    budget_links();
-    foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
+    plan_budget_passes();
   endfunction
 
   // Cluster 0 of 32 widest memories, the others with two of them among pads.
@@ -965,10 +940,9 @@ module tb_boot_bench
     boot_record_t long_pool[$];
     boot_record_t short_pool[$];
     boot_record_t records[$];
-    layout.widest_types();
+    budget_defaults();
     layout.types[1].spare_rows = 3'd0;
     layout.types[1].spare_cols = 2'd0;
-    budget_links();
     for (int m = 0; m < N_MEMS; m++) add_spares(long_pool, 0, m);
     for (int c = 1; c < clusters; c++) for (int m = 0; m < N_MEMS; m++) add_spares(short_pool, c, m);
     long_pool.shuffle();
@@ -983,8 +957,7 @@ module tb_boot_bench
   function automatic void setup_sparse_first();
     int chosen[$];
     boot_record_t records[$];
-    layout.widest_types();
-    budget_links();
+    budget_defaults();
     pick_clusters(chosen, 25);
     foreach (chosen[k]) begin
       boot_record_t slot1[$];
@@ -1000,8 +973,7 @@ module tb_boot_bench
   function automatic void setup_full_slot(int slot);
     int chosen[$];
     boot_record_t records[$];
-    layout.widest_types();
-    budget_links();
+    budget_defaults();
     pick_clusters(chosen, 25);
     foreach (chosen[k]) add_spares(records, chosen[k], N_MEMS - 1 - slot);
     deal_passes(records);
@@ -1011,8 +983,7 @@ module tb_boot_bench
     boot_record_t pool[$];
     boot_record_t records[$];
     int c = $urandom_range(0, clusters - 1);
-    layout.widest_types();
-    budget_links();
+    budget_defaults();
     for (int m = 0; m < N_MEMS; m++) add_spares(pool, c, m);
     pool.shuffle();
     for (int k = 0; k < 150; k++) records.push_back(pool[k]);
@@ -1021,11 +992,9 @@ module tb_boot_bench
 
   // Four passes drawn from 50 spares, so they rewrite each other's spares
   function automatic void setup_rewrites();
-    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
     boot_record_t pool[$];
     bit taken[string];
-    layout.widest_types();
-    budget_links();
+    budget_defaults();
     while (pool.size() < 50) begin
       boot_record_t r = random_record();
       string key = $sformatf("%0d.%0d.%0d.%0d", r.cluster, r.mem, r.col, r.spare);
@@ -1033,11 +1002,11 @@ module tb_boot_bench
       taken[key] = 1'b1;
       pool.push_back(r);
     end
-    foreach (per_pass[p]) begin
+    foreach (PASS_RECORDS[p]) begin
       pass_plan_t plan;
       plan.flip = -1;
       pool.shuffle();
-      for (int k = 0; k < per_pass[p]; k++)
+      for (int k = 0; k < PASS_RECORDS[p]; k++)
       plan.records.push_back(
           spare_of(pool[k].cluster, pool[k].mem, pool[k].col, pool[k].spare));
       plan.records = sorted_records(plan.records, layout);
@@ -1057,8 +1026,8 @@ module tb_boot_bench
     e.spare_rows = 3'd4;
     e.spare_cols = 2'd0;
     e.weight = 8'd1;
+    budget_defaults();
     foreach (layout.types[t]) layout.types[t] = e;
-    budget_links();
     for (int field = 0; records.size() < 150; field++) begin
       int order[$];
       pick_clusters(order, clusters);
@@ -1071,10 +1040,8 @@ module tb_boot_bench
 
   // Budget layout with one collar's shift enable stuck
   function automatic void setup_stuck(int n, bit value);
-    int per_pass[MAX_PASSES] = '{38, 38, 37, 37};
-    layout.widest_types();
-    budget_links();
-    foreach (per_pass[p]) plan_pass(per_pass[p], 1'b0, 1'b0, 1'b1);
+    budget_defaults();
+    plan_budget_passes();
     case (n % 4)
       0: begin
         victim = 9 % clusters;
