@@ -691,7 +691,7 @@ module tb_boot_bench
   int reloads;  // healthy chains loaded a second time
   int single_loads;  // boots whose records all fit the store before the start
   int budget_cycles = 6000;
-  int link_stages = 2;  // stages per direction of a budget case
+  int link_stages = 2;  // stages per direction of a budget case, +stages=
 
   function automatic void setup_random(int n);
     layout.random_types();
@@ -1200,6 +1200,7 @@ module tb_boot_bench
     foreach (type_table[t]) type_table[t] = '0;
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("cases=%d", cases)) cases = 40;
+    if (!$value$plusargs("stages=%d", link_stages)) link_stages = 2;
 
     case ({
       LABEL, ":", name
@@ -1219,6 +1220,10 @@ module tb_boot_bench
       "full:stuck_enable", "full:stuck_enable_high", "full:budget_reset": cases = 4;
       default: cases = 0;
     endcase
+    if (!(link_stages inside {[0 : 4]})) begin
+      fail($sformatf("%0d link stages asked, the links take 0 to 4", link_stages));
+      cases = 0;
+    end
 
     budget = name.substr(0, 5) == "budget" || name.substr(0, 11) == "stuck_enable";
     for (int n = 0; n < cases; n++) begin
@@ -1323,9 +1328,9 @@ module tb_boot_bench
           if (release_at[c] > slowest) slowest = release_at[c];
         end
         $display(
-            "%s %s: %0d memories, %0d records in %0d passes, %0d fuse bits, repair-done after %0d cycles",
+            "%s %s: %0d memories, %0d records in %0d passes, %0d fuse bits, %0d link stages, repair-done after %0d cycles",
             LABEL, name, N_CLUSTERS * N_MEMS, records_total, plans.size(), image.next_free,
-            boot_cycles);
+            link_stages, boot_cycles);
         $display("%s %s: %0d fuse reads, %0d shifts on the longest chain, last release after %0d cycles",
                  LABEL, name, fuse_count, layout.shift_cycles(), slowest);
         $display(
