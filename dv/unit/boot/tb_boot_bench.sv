@@ -692,6 +692,7 @@ module tb_boot_bench
   int single_loads;  // boots whose records all fit the store before the start
   int budget_cycles = 6000;
   int link_stages = 2;  // stages per direction of a budget case, +stages=
+  int budget_latency = 4;  // fuse answer of a budget case, +fuse_latency=
 
   function automatic void setup_random(int n);
     layout.random_types();
@@ -873,7 +874,7 @@ module tb_boot_bench
   function automatic void budget_defaults();
     layout.widest_types();
     default_links(link_stages);
-    fuse_latency = 4;
+    fuse_latency = budget_latency;
     fuse_stall_pct = 0;
     reset_at = -1;
     plans.delete();
@@ -1201,6 +1202,7 @@ module tb_boot_bench
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("cases=%d", cases)) cases = 40;
     if (!$value$plusargs("stages=%d", link_stages)) link_stages = 2;
+    if (!$value$plusargs("fuse_latency=%d", budget_latency)) budget_latency = 4;
 
     case ({
       LABEL, ":", name
@@ -1222,6 +1224,10 @@ module tb_boot_bench
     endcase
     if (!(link_stages inside {[0 : 4]})) begin
       fail($sformatf("%0d link stages asked, the links take 0 to 4", link_stages));
+      cases = 0;
+    end
+    if (budget_latency < 4) begin
+      fail($sformatf("fuse answer after %0d cycles asked, the array takes at least 4", budget_latency));
       cases = 0;
     end
 
@@ -1328,9 +1334,9 @@ module tb_boot_bench
           if (release_at[c] > slowest) slowest = release_at[c];
         end
         $display(
-            "%s %s: %0d memories, %0d records in %0d passes, %0d fuse bits, %0d link stages, repair-done after %0d cycles",
+            "%s %s: %0d memories, %0d records in %0d passes, %0d fuse bits, %0d link stages, fuse answer after %0d, repair-done after %0d cycles",
             LABEL, name, N_CLUSTERS * N_MEMS, records_total, plans.size(), image.next_free,
-            link_stages, boot_cycles);
+            link_stages, fuse_latency, boot_cycles);
         $display("%s %s: %0d fuse reads, %0d shifts on the longest chain, last release after %0d cycles",
                  LABEL, name, fuse_count, layout.shift_cycles(), slowest);
         $display(
