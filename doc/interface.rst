@@ -3454,32 +3454,41 @@ update and release             15        LCH_UPDATE round trip, DN_RELEASE
 total, worst layout            5,557     unit_boot stuck_enable in make test
 ============================== ========= ======================================
 
-Every budget case of unit_boot (make test) measured the figures below.
-Each case loads every healthy chain once, and a case with several boots
-gives the range over them.
+Every budget case of unit_boot (make test) measured the figures below, in
+cycles from reset release to repair-done. Each case runs at two link stages
+in each direction under its own name, and again at none and at four under
+that name with _s0 or _s4 added, with the same seed, so the layout and the
+records are the same at each count. Each case loads every healthy chain
+once, and a case with several boots gives the range over them.
 
-================================ =========================
-Case                             repair-done after (cycles)
-================================ =========================
-budget_1, budget_2               5,387 and 5,405
-budget_mixed                     5,475
-budget_crowded                   5,395
-budget_types                     2,561 and 2,923
-budget_pr1                       5,369
-budget_pr2                       5,495
-budget_pr3a, budget_pr3b         5,501 and 5,497
-budget_one_cluster               5,275
-budget_four_passes               5,555
-budget_dense_fields              2,599
-budget_reset                     5,495 to 5,501
-stuck_enable                     5,407 to 5,557
-stuck_enable_high                5,451 to 5,495
-================================ =========================
+========================= ================ ================ ================
+Case                      0 stages         2 stages         4 stages
+========================= ================ ================ ================
+budget_1, budget_2        5,379 and 5,397  5,387 and 5,405  5,395 and 5,413
+budget_mixed              5,467            5,475            5,483
+budget_crowded            5,387            5,395            5,403
+budget_types              2,553 and 2,915  2,561 and 2,923  2,569 and 2,931
+budget_pr1                5,361            5,369            5,377
+budget_pr2                5,487            5,495            5,503
+budget_pr3a, budget_pr3b  5,493 and 5,489  5,501 and 5,497  5,509 and 5,505
+budget_one_cluster        5,267            5,275            5,283
+budget_four_passes        5,547            5,555            5,563
+budget_dense_fields       2,591            2,599            2,607
+budget_reset              5,487 to 5,493   5,495 to 5,501   5,503 to 5,509
+stuck_enable              5,399 to 5,549   5,407 to 5,557   5,415 to 5,565
+stuck_enable_high         5,443 to 5,487   5,451 to 5,495   5,459 to 5,503
+========================= ================ ================ ================
+
+The unit bench models a link as a delay of one cycle per stage on the link
+start and on every command answer, so two stages more in each direction add
+exactly 8 cycles to every case (4 to the link start and 4 to the
+LCH_UPDATE answer). The worst boot, the third of stuck_enable_s4 (collar
+31 of cluster 2 stuck at 0), takes 5,565 cycles and leaves 435 of the 6,000.
 
 At the top level the full-size testbench (32 clusters of 32 memories, every
 option) places the same 32 memories in every cluster, rotated by one place
 per cluster, so the types of one slot differ between clusters and every
-chain holds 1,472 data bits. Its fuse model answers four cycles after the
+chain holds 879 data bits. Its fuse model answers four cycles after the
 strobe. With 150 records in four passes it measured the figures below.
 
 ========== ============ =========================== ===================

@@ -81,18 +81,35 @@ Checks bounded or outside CI
   still places tj_cluster inline and has no list.
 - **Boot time at 1,024 memories.** Every layout measured boots within the
   6,000 cycles (see the specification's Timing). The loader's unit bench,
-  with 2,112-bit chains, 150 records in four passes and two link stages,
-  gives 2,561 to 5,557 cycles over its budget cases (make test). The
-  full-size top-level bench, whose chains hold 1,472 data bits and whose
-  types differ between clusters in every slot, gives 3,271, 3,257
-  and 3,319 cycles at 0, 2 and 4 stages (make boot-full and make test), and
-  every reboot of boot_reset came within 3,315 cycles. Every repair port,
-  and the chain read-back of clusters 0 and 31, equals the model's merge of
-  the valid passes, also after each reset during the boot. No top-level
-  bench has 2,112-bit chains, so the worst layouts run on the unit bench
-  only, and at two stages only. From 0 to 4 stages the top-level figure
-  rises by 48 cycles, which would put the worst unit case near 5,580 at four
-  stages. That has not been run.
+  with 2,112-bit chains and 150 records in four passes, runs every budget
+  case at 0, 2 and 4 link stages each way (make test). Over the cases it
+  gives 2,553 to 5,549, 2,561 to 5,557 and 2,569 to 5,565 cycles, and the
+  worst boot, a stuck enable at four stages, leaves 435 cycles. The full-size
+  top-level bench, whose chains hold 879 data bits and whose types differ
+  between clusters in every slot, gives 3,271, 3,257 and 3,319 cycles at 0,
+  2 and 4 stages (make boot-full and make test), and every reboot of
+  boot_reset came within 3,315 cycles. Every repair port, and the chain
+  read-back of clusters 0 and 31, equals the model's merge of the valid
+  passes, also after each reset during the boot.
+
+  The unit bench leaves out two costs of the chip, so its margin is smaller
+  there:
+
+  - Its fuse array takes a read every five cycles, while the loader behind
+    the fuse controller reads every six. With +fuse_latency=5 the bench's
+    array reads every six cycles. We ran every budget case that way by hand
+    (it is not in the test list) at 0, 2 and 4 stages. They gave 2,767 to
+    5,777, 2,775 to 5,785 and 2,783 to 5,793 cycles, 180 to 228 more than
+    with the required array, and each passed.
+  - Its link is a fixed delay, one cycle per stage on the link start and on
+    each command answer, so every case gains exactly 16 cycles from 0 to 4
+    stages. The top-level figure rises by 48 cycles over the same range,
+    though it is not monotonic (two stages give less than none), so the
+    real cost per stage is not known from it.
+
+  No top-level bench has 2,112-bit chains, so the worst layouts have run
+  with the real fuse controller and link ports at no stage count. With
+  both costs above added, the worst case would come to about 5,830 cycles.
 - **Boot with a second load.** A chain whose first load had a late record
   is closed and loaded again after LCH_OPEN and its length check, so that
   boot pays the check and a whole second load. No budget case had a late

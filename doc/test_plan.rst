@@ -79,7 +79,13 @@ ones included, whatever the fuse array's speed.
 A case named budget or stuck_enable checks 150 records, repair-done within 6,000 cycles of reset
 release and the DN_RELEASE of every good cluster within the same bound. Every such case but
 budget_mixed and budget_crowded also checks that each chain is opened once. Its fuse array
-answers four cycles after the strobe and its links have two stages each way.
+answers four cycles after the strobe and its links have two stages each way. Each of these cases
+runs again with no stages and with four stages each way, under its name with _s0 or _s4 added
+(budget_1_s0, stuck_enable_s4), with the same seed and so the same layout and records. The stage
+count comes from +stages, and a count outside 0 to 4 fails the test. For runs by hand, the
+plusarg +fuse_latency sets the array's answer in these cases (4 unless given, and never less).
+All the budget setups start from one set of defaults (the widest types, 38, 38, 37 and 37
+records, the fuse array above and the stage count), and each changes only what its case needs.
 
 .. list-table::
    :header-rows: 1
