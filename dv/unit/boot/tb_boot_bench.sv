@@ -868,8 +868,9 @@ module tb_boot_bench
   endfunction
 
   // BUDGET LAYOUTS
-  // 150 records in four passes on the widest segments, fuse data four cycles
-  // after the strobe, and link_stages stages on every link in each direction.
+  // 150 records in four passes on the widest segments, fuse data
+  // budget_latency cycles after the strobe, and link_stages stages on every
+  // link in each direction.
   // A setup calls budget_defaults first and then changes what differs.
   function automatic void budget_defaults();
     layout.widest_types();
