@@ -2623,8 +2623,10 @@ keep running until the new DN_SYNC reaches them.
   cluster, so its lanes read ABORTED, and closes an open chain without
   update.
 - The clusters keep their result records, their collars' repair state and
-  their repair_done_o. RESULT therefore reads the records of the earlier
-  run, while POWER, CYCLES and STATUS start from zero.
+  their repair_done_o. RESULT therefore reads the records of the run that
+  the reset cut off, while POWER, CYCLES and STATUS start from zero. A
+  memory not launched yet reads NOT_TESTED once the DN_CLEAR of that run's
+  START has reached its cluster.
 - The program registers and the type table are back at their reset values,
   and every cluster gets the whole program again once its link is ready.
 - The repair_done pin is low again. In a build with fuses the boot loader
@@ -2828,6 +2830,19 @@ Requests that meet
        off by the reset is dropped by the hub as a cut-off message (see
        `Faults`_). Neither is stored in the log or counted. The group ends as
        in `Cluster reset alone`_.
+   * - Cluster reset during a run, a diagnosis run included
+     - The reset clears the cluster's records to NOT_TESTED with every field
+       zero. A memory of that cluster reads a verdict again only if its group
+       is launched once the link is ready again, which LINK_READY shows after
+       its drop at the UP_HELLO or the time-out, and it then runs as usual.
+       Every other memory of the cluster reads NOT_TESTED. This holds for a
+       group that had finished, was running or had sent its UP_DONE when the
+       reset came, for a group launched after the reset but before the link is
+       ready again, and for a memory that an ABORT marks while the link is
+       down. No memory reads ABORTED because of a cluster reset. The lanes that
+       the port completes at the UP_HELLO or the time-out count as ABORTED only
+       in LINK_STATUS, and an UP_DONE that reaches the hub before the UP_HELLO
+       counts there with its own verdicts.
    * - Hub reset during a diagnosis run
      - The log is emptied and its counters are zeroed, and the DN_SYNC that
        follows drops the words still in the cluster's buffer
@@ -3725,6 +3740,8 @@ never dropped, and the words leave in march order. Outside a diagnosis group
 the engine never holds, so the operation sequence of `Operation sequence`_
 holds exactly. The cluster sends UP_DONE only after the last UP_DIAG of the
 group.
+What a reset of the hub or of the sending cluster leaves in the log and
+in the verdicts is given in `Resets`_ and `Requests that meet`_.
 
 The log fills in arrival order, at up to one word per cycle. Only one
 cluster sends in a diagnosis run. If words of several clusters reach the
