@@ -190,7 +190,7 @@
 #define TJ_LINK_FINISHED_SHIFT    8u
 #define TJ_LINK_FINISHED_MASK     (0x3Fu << TJ_LINK_FINISHED_SHIFT)
 
-/* FUSE_CTRL, FUSE_STATUS, FUSE_ERR_ADDR */
+/* FUSE_CTRL, FUSE_STATUS, FUSE_PULSE, FUSE_ERR_ADDR, FUSE_ERR_COUNT */
 #define TJ_FUSE_CTRL_PROGRAM      (1u << 0)
 #define TJ_FUSE_STATUS_BUSY       (1u << 0)
 #define TJ_FUSE_STATUS_FINISHED   (1u << 1)
@@ -202,7 +202,11 @@
 #define TJ_FUSE_STATUS_RECORDS_MASK   (0xFFu << TJ_FUSE_STATUS_RECORDS_SHIFT)
 #define TJ_FUSE_STATUS_FREE_SHIFT     16u
 #define TJ_FUSE_STATUS_FREE_MASK      (0x1FFFu << TJ_FUSE_STATUS_FREE_SHIFT)
+#define TJ_FUSE_PULSE_MASK        0xFFFFu
+#define TJ_FUSE_PULSE_RESET       100u  /* cycles */
+#define TJ_FUSE_ERR_ADDR_MASK     0xFFFu
 #define TJ_FUSE_ERR_ADDR_VALID    (1u << 31)
+#define TJ_FUSE_ERR_COUNT_MASK    0xFFFFu
 
 /* BOOT_STATUS */
 #define TJ_BOOT_BUSY              (1u << 0)
@@ -216,11 +220,18 @@
 #define TJ_BOOT_RECORDS_SHIFT     16u
 #define TJ_BOOT_RECORDS_MASK      (0xFFFFu << TJ_BOOT_RECORDS_SHIFT)
 
-/* DIAG_CTRL, DIAG_DATA word 0 */
+/* DIAG_CTRL, DIAG_COUNT, DIAG_INDEX, DIAG_DATA word 0 */
 #define TJ_DIAG_CTRL_CLEAR        (1u << 0)
+#define TJ_DIAG_COUNT_MASK        0x3FFu  /* 0 to 512 */
+#define TJ_DIAG_INDEX_MASK        0x1FFu
+#define TJ_DIAG_ENTRIES           512u
+#define TJ_DIAG_WORDS             6u
 #define TJ_DIAG_MEM_MASK          0x3FFu
 #define TJ_DIAG_PHASE_SHIFT       10u
 #define TJ_DIAG_PHASE_MASK        (0x3u << TJ_DIAG_PHASE_SHIFT)
+#define TJ_DIAG_PHASE_SPARE       0u
+#define TJ_DIAG_PHASE_ARRAY       1u
+#define TJ_DIAG_PHASE_VERIFY      2u
 #define TJ_DIAG_ADDR_SHIFT        16u
 #define TJ_DIAG_ADDR_MASK         (0x1FFFu << TJ_DIAG_ADDR_SHIFT)
 
