@@ -18,22 +18,24 @@ testbench models. Ports, links, registers and algorithms are specified in
 
 ```
   JTAG --> tj_tap ==(handshake)==+
-  APB4 ---------------------> tj_regs <--> tj_sched <--> tj_diag (512-entry log)
-                                 |            |
-  eFuse <--> tj_fuse <--> tj_boot|            |  launch, results, power
-                                 |            |
-               +-----------------+------------+-----------------+
-               | hub link port x N_CLUSTERS (tj_top ends here)  |
-               +-------------------------+-----------------------+
+  APB4 ---------------------> tj_regs <--> tj_sched
+                                 |  |         |
+  eFuse <--> tj_fuse <--> tj_boot|  +---------|-------------------> tj_diag (512-entry log)
+                                 |            |  launch,            ^
+                                 |            |  results, power     |  diagnosis words
+                                 |            |                     |
+               +-----------------+------------+---------------------+---+
+               | hub link port x N_CLUSTERS (tj_top ends here)          |
+               +-------------------------+------------------------------+
                                          | link: 40-bit beats + chain bit per direction
                                tj_link_pipe (0 to 4 stages each way)
                                          |
-  +--------------------------------------v--------------------------------------+
-  | tj_cluster x N_CLUSTERS: link port, program copy, group sequencer           |
-  |   tj_march  ---> command bus ---------------------------> tj_collar ---> SRAM |
-  |   tj_bira x4 <--- lane register <--- responses <-------- tj_collar           |
-  |   tj_rchain ---> repair chain --------------------------> collar shadows    |
-  +-----------------------------------------------------------------------------+
+  +--------------------------------------v-----------------------------------+
+  | tj_cluster x N_CLUSTERS: link port, program copy, group sequencer        |
+  |   tj_march   ---> command bus ---------------------> tj_collar ---> SRAM |
+  |   tj_bira x4 <--- lane register <--- responses <---- tj_collar           |
+  |   tj_rchain  ---> repair chain ----------------------> collar shadows    |
+  +--------------------------------------------------------------------------+
 ```
 
 ## Features
@@ -42,13 +44,16 @@ testbench models. Ports, links, registers and algorithms are specified in
   data backgrounds, fast-row or fast-column walks in physical order, exact
   pause elements and no idle cycle between elements.
 - Up to four memories of one type tested in lockstep from one command stream.
-- Spare test before the array test, so bad spares are never used.
+- Spare test before the array test, so an uncommitted spare found bad is
+  never allocated.
 - Word-level analyzer with 15 sub-analyzers, one failing word per cycle with
   any number of failing bits, must-repair handling, early exit, and
-  replacement of committed spares that have gone bad.
+  replacement of a committed spare that has gone bad by a free spare of
+  higher index.
 - Soft repair, verify and retry rounds that drop spares failing only in use.
 - Scheduler that launches groups across clusters within a power budget, with
-  each group's power held from its launch message to its completion message.
+  each group's power reserved from before its launch message leaves the hub
+  until after its completion message has arrived.
 - Hub-cluster links with a start handshake (epochs, retry, cluster reset
   detection), fault reporting and no dependence on the stage count. The
   protocol is model-checked with Murphi (`make model`).
@@ -63,8 +68,9 @@ testbench models. Ports, links, registers and algorithms are specified in
 - Power-on loader that checks every pass, merges up to four passes from one
   shared store in chain order, and loads every chain at the same pace from
   the same start cycle.
-- IEEE 1149.1 TAP with register access and an IEEE 1687-style network of one
-  segment-insertion bit per cluster.
+- IEEE 1149.1 TAP controller with register access and an IEEE 1687-style
+  network of one segment-insertion bit per cluster. It has no boundary-scan
+  register, so EXTEST, SAMPLE and PRELOAD are not provided.
 - Fail log of 512 raw failing words with an exact overflow count.
 - APB4 registers with a 16-entry memory type table. The C header is
   `include/tj_regs.h`.
@@ -76,12 +82,13 @@ testbench models. Ports, links, registers and algorithms are specified in
 | `rtl/` | RTL, file lists (`tj_min.f`, `tj_full.f`, `tj_collar.f`, `tj_chk.f`, `tj_chk_full.f`) |
 | `rtl/chk/` | Assertion checkers bound to the units |
 | `dv/model/` | Transaction-level model, the exhaustive repair solver and the Murphi link model |
+| `dv/formal/` | SymbiYosys proofs and their harnesses |
 | `dv/tb/` | Top-level testbench, memory model and tests |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Test lists and the known-failure list |
 | `dv/netlist/` | Netlist checks: the parameter printer, the Icarus reset testbench and their driver |
 | `dv/mutants/` | Mutant draw, run and proof scripts |
-| `doc/` | Interface specification, design review, known issues |
+| `doc/` | Interface specification, design review, test plan, formal proofs, mutants, known issues |
 | `include/` | C register header |
 | `syn/` | Synthesis and layout configuration |
 
@@ -105,6 +112,7 @@ make model    # Murphi model of the hub-cluster link (outside CI)
 make accept   # 2,000 seeded chips against the model and the solver (outside CI)
 make boot-full # full-size boot tests beyond the one in make test (outside CI)
 make sweep    # abort_estimate at every offset (CI runs every third), run once on the release RTL (outside CI)
+make full-count # 32 clusters of two memories, a long compile (outside CI)
 make synth    # tj_collar, tj_cluster and tj_top through synthesis and timing (outside CI)
 make netlist-test # one_cluster on the synthesized tj_top and tj_cluster netlists (outside CI)
 make netlist-x    # the same netlists reset from X in Icarus, every control output known (outside CI)
@@ -129,7 +137,7 @@ in `doc/known_issues.rst`.
 | `HAS_DIAG` | 1 | Diagnosis log |
 
 A left-out unit keeps its ports, drives them idle and its registers read
-zero. Without the TAP the chip is reached over APB only. Without fuses,
+zero, and a write to them gets PSLVERR and ERR_NOT_BUILT. Without the TAP the chip is reached over APB only. Without fuses,
 repairs are loaded over the APB chain access and released with
 `CTRL.RELEASE`. CI tests the default build and the build with all three
 options off.
