@@ -114,6 +114,8 @@ make boot-full # full-size boot tests beyond the one in make test (outside CI)
 make sweep    # abort_estimate at every offset (CI runs every third), run once on the release RTL (outside CI)
 make full-count # 32 clusters of two memories, a long compile (outside CI)
 make synth    # tj_collar, tj_cluster and tj_top through synthesis and timing (outside CI)
+make synth-bira  # tj_bira alone through synthesis and timing (outside CI)
+make synth-sched # tj_sched alone at full size, between registers (outside CI)
 make netlist-test # one_cluster on the synthesized tj_top and tj_cluster netlists (outside CI)
 make netlist-x    # the same netlists reset from X in Icarus, every control output known (outside CI)
 make pnr      # each block placed and routed at the slow and fast corners (outside CI)
@@ -221,7 +223,7 @@ flow's reports. A block must stay under 40,000 cells, so:
 - tj_sched is laid out whole through its shell at two clusters of four
   memories, synthesized flat (pnr-sched), which also places the
   repair-done flop and the OR gates that tj_top's wiring leaves to it.
-  Its comparator, scan and timing units were laid out alone before.
+  Its comparator, scan and timing units are also laid out alone.
 - tj_top itself is only wiring between its units. The repair-done flop
   and the OR gates of the chain owner and the link error sit in tj_sched.
   make pnr first synthesizes tj_top with its hierarchy kept and fails if
