@@ -2842,7 +2842,7 @@ Requests that meet
        down. No memory reads ABORTED because of a cluster reset. The lanes that
        the port completes at the UP_HELLO or the time-out count as ABORTED only
        in LINK_STATUS, and an UP_DONE that reaches the hub before the UP_HELLO
-       counts there with its own verdicts.
+       counts there and in STATUS[8] with its own verdicts.
    * - Hub reset during a diagnosis run
      - The log is emptied and its counters are zeroed, and the DN_SYNC that
        follows drops the words still in the cluster's buffer
