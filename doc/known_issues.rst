@@ -97,10 +97,10 @@ Checks bounded or outside CI
 
   - Its fuse array takes a read every five cycles, while the loader behind
     the fuse controller reads every six. With +fuse_latency=5 the bench's
-    array reads every six cycles. We ran every budget case that way by hand
-    (it is not in the test list) at 0, 2 and 4 stages. They gave 2,767 to
-    5,777, 2,775 to 5,785 and 2,783 to 5,793 cycles, 180 to 228 more than
-    with the required array, and each passed.
+    array reads every six cycles. Every budget case runs that way at four
+    stages in make test (the _s4_read6 cases) and gives 2,783 to 5,793
+    cycles, 180 to 228 more than with the required array. By hand at 0 and
+    2 stages the same cases gave 2,767 to 5,777 and 2,775 to 5,785.
   - Its link is a fixed delay, one cycle per stage on the link start and on
     each command answer, so every case gains exactly 16 cycles from 0 to 4
     stages. The top-level figure rises by 48 cycles over the same range,

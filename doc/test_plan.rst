@@ -82,8 +82,10 @@ budget_mixed and budget_crowded also checks that each chain is opened once. Its 
 answers four cycles after the strobe and its links have two stages each way. Each of these cases
 runs again with no stages and with four stages each way, under its name with _s0 or _s4 added
 (budget_1_s0, stuck_enable_s4), with the same seed and so the same layout and records. The stage
-count comes from +stages, and a count outside 0 to 4 fails the test. For runs by hand, the
-plusarg +fuse_latency sets the array's answer in these cases (4 unless given, and never less).
+count comes from +stages, and a count outside 0 to 4 fails the test. The plusarg +fuse_latency
+sets the array's answer in these cases (4 unless given, and never less). At 5 the array takes a
+read every six cycles, as the loader reads behind the fuse controller, and every case runs that
+way at four stages under its name with _s4_read6 added (stuck_enable_s4_read6).
 All the budget setups start from one set of defaults (the widest types, 38, 38, 37 and 37
 records, the fuse array above and the stage count), and each changes only what its case needs.
 
