@@ -10,6 +10,9 @@ export SYNTH_ARGS = -noabc
 # loops over every memory of 32 clusters go past slang's default unroll limit
 export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_HIERARCHICAL ?= 1
+# The loader's type map lookups become constant ROMs of up to 2,048 x 4 bits.
+# They have no write port and map to gates, so the RAM size check allows them.
+export SYNTH_MEMORY_MAX_BITS = 8192
 # The macro's simulation model gives slang its ports, and the flow keeps the
 # macro itself as a black box because its Liberty view is in ADDITIONAL_LIBS.
 export VERILOG_FILES = $(shell bash $(TJ_ROOT)/syn/block/files.sh $(TJ_FILES)) \
