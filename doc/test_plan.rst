@@ -184,6 +184,17 @@ Top-level tests
    * - march_fill
      - small
      - 10N march on 8,192 x 144 mux 16 (at least 99.9% of cycles) and exact pause lengths.
+   * - pause_max
+     - small, small_full
+     - Pause elements of the largest count, 2^24 - 1 cycles, between the march elements of the
+       array section. One pause runs on one memory and then on a group of four memories of one
+       cluster, and two pauses in the one section then run on a memory of each cluster, with a
+       stuck cell in some of them. Each pause alone takes the scheduler's per-type estimate past
+       its saturation point. Every run is checked against the model by the port scoreboard, the
+       idle gaps of every array section must equal the pause counts, and CYCLES must lie between
+       the model's lower bound and 115% of it, with a budget that holds every group at once. CI
+       runs it with pauses of 131,071 cycles (``+pause``), which leave the estimate below
+       saturation, and make pause-max runs the full count.
    * - reset_midrun
      - small
      - clk reset in the array and verify phases and during chain shifting, an APB access in the
