@@ -28,7 +28,7 @@ COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,1
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) pnr all lint elab test coverage mutants mutant-proofs ci clean model synth-bira synth-sched accept boot-full sweep full-count $(addprefix lint-,$(BUILDS)) \
+.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) pnr all lint elab test coverage mutants mutant-proofs ci clean model synth-bira synth-sched accept boot-full sweep pause-max full-count $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
@@ -256,6 +256,10 @@ boot-full:
 # ABORT SWEEP (outside CI): abort_estimate at every offset, where CI takes every third
 sweep:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests --suite sweep --timeout 7200
+
+# LONGEST PAUSE (outside CI): pause_max at 2^24 - 1 cycles per pause, several hours
+pause-max:
+	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests --suite pause --filter top_small_full --timeout 36000
 
 # FULL CLUSTER COUNT (outside CI): 32 clusters of two memories, a long compile
 full-count:
