@@ -130,6 +130,15 @@ Checks bounded or outside CI
   make sweep runs every offset at two seeds outside CI. Its last run,
   on the present scheduler, passed at every offset from +2 to +91 cycles
   both ways at seeds 504 and 514, in 1,375 s with two jobs.
+- **Longest pause.** The top-level bench simulates about 3,900 cycles per
+  CPU second, during a pause as elsewhere, so one pause of 2^24 - 1 cycles
+  costs about 72 CPU minutes, and pause_max at the full count (four such
+  pauses, about 67 million cycles) about 4.8 CPU hours. CI therefore runs
+  pause_max with pauses of 131,071 cycles (pause_max_short), which never
+  take the scheduler's per-type estimate to its saturation point, and make
+  pause-max runs the full count outside CI. The full count has not been
+  run. Only it reaches the saturated estimate and the top bits of the
+  pause counter.
 - **Acceptance runs.** make accept runs outside CI, 2,000
   seeded chips in each build. Neither build has been run on the present
   RTL. The last whole run without fuses was made before the cluster split
