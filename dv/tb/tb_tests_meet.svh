@@ -1657,11 +1657,12 @@ class test_meet_clear_set extends tb_link_test;
   endtask
 endclass
 
-// DIAG WRITTEN DURING A RUN, AND A HUB RESET DURING A DIAGNOSIS RUN
+// DIAG WRITTEN DURING A RUN, AND RESETS DURING A DIAGNOSIS RUN
 // DIAG and phase bits written with only PSTRB[1] set during a run without DIAG are taken, the
 // run logs nothing, and the next START written with only PSTRB[0] set runs in diagnosis with
-// those phases, its log equal to the model's. A hub reset during a diagnosis run then empties
-// the log and zeroes its counters, and the words still buffered in the cluster never arrive.
+// those phases, its log equal to the model's. A cluster reset during a diagnosis run leaves the
+// words logged before it and clears that cluster's records. A hub reset then empties the log
+// and zeroes its counters, and the words still buffered in the cluster never arrive.
 class test_meet_diag extends tb_diag_test;
   int list[$];
 
@@ -1735,17 +1736,30 @@ class test_meet_diag extends tb_diag_test;
   endtask
 
   // The log keeps the words that arrived before the reset, as the first words of the model's, and
-  // neither the buffered words nor a cut-off UP_DIAG are stored or counted.
+  // neither the buffered words nor a cut-off UP_DIAG are stored or counted. Every small memory of
+  // the cluster runs, in index order, and the one with the stuck bit is logging when the reset
+  // comes. The reset clears the cluster's records, so that memory and those that finished before
+  // it read NOT_TESTED with every field zero. A later one reads the model's record only if its
+  // DN_LAUNCH left the hub once the link was ready again. LINK_STATUS counts the lost lane as
+  // ABORTED and every other lane with its own verdict.
   task cluster_reset_in_diagnosis();
     int num = list[0];
     int cluster = num / MAX_MEMS;
+    int all[$];
+    int members[$];
     bit [31:0] word;
+    net_status_t status;
+    net_status_t want;
     int polls = 0;
+    int relaunched = 0;
     bit done;
 
+    short_list(all);
+    foreach (all[k]) if (all[k] / MAX_MEMS == cluster) members.push_back(all[k]);
+    members.sort();
     env.clear_faults();
     stuck_bit(num, 0);
-    env.enable_only('{num});
+    env.enable_only(members);
     clear_log();
     foreach (srams[n]) srams[n].scramble_contents();
     build_model();
@@ -1755,8 +1769,11 @@ class test_meet_diag extends tb_diag_test;
       env.idle(20);
       env.apb.read(REG_DIAG_COUNT, word);
       polls++;
-    end while (word < 8 && polls < 2000);
+    end while (word < 8 && polls < 4000);
     env.check(word >= 8, $sformatf("DIAG_COUNT %0d long after the diagnosis START", word));
+    env.apb.read(REG_LINK_STATUS + 16'(4 * cluster), word);
+    env.check(word[1], $sformatf("LINK_STATUS[%0d] 0x%04h before the reset, so no group was cut off", cluster,
+                                 word[15:0]));
 
     env.pulse_reset(BLOCK_CLUSTER, cluster, 0, 6);
     env.wait_done(400_000, done);
@@ -1769,16 +1786,41 @@ class test_meet_diag extends tb_diag_test;
               $sformatf("log after a cluster reset: %0d entries of the model's %0d, overflow %0d, collide %0d",
                         log.size(), expected.entries.size(), log_overflow, log_collide));
     foreach (log[i]) begin
-      tj_log_entry_t want;
+      tj_log_entry_t want_entry;
       if (i >= expected.entries.size()) break;
-      want = expected.entries[i];
-      if (!(log[i].number == want.number && log[i].phase == want.phase && log[i].addr == want.addr &&
-            log[i].vec == want.vec)) begin
+      want_entry = expected.entries[i];
+      if (!(log[i].number == want_entry.number && log[i].phase == want_entry.phase && log[i].addr == want_entry.addr &&
+            log[i].vec == want_entry.vec)) begin
         env.fail($sformatf("after a cluster reset, entry %0d is %s, model %s", i, tj_diag_model::entry_text(log[i]),
-                           tj_diag_model::entry_text(want)));
+                           tj_diag_model::entry_text(want_entry)));
         break;
       end
     end
+
+    // records after the reset
+    foreach (members[k]) begin
+      int m = members[k] % MAX_MEMS;
+      bit [31:0] want_word = 0;
+      if (m > num % MAX_MEMS && launched_after_ready(cluster, m)) begin
+        want_word = 32'(model.outcome[cluster][m].result);
+        relaunched++;
+      end
+      env.apb.read(result_addr(cluster, m), word);
+      env.check(word == want_word, $sformatf("RESULT[%0d][%0d] 0x%08h after a cluster reset in a diagnosis run, expected 0x%08h",
+                                             cluster, m, word, want_word));
+    end
+    $display("[%0d] %0d of %0d memories of cluster %0d launched after the reset once the link was ready", cycle,
+             relaunched, members.size(), cluster);
+
+    want = '0;
+    want.ready = 1'b1;
+    want.fault = 1'b1;
+    want.any_other = 1'b1;
+    want.finished = 6'(members.size());
+    env.apb.read(REG_LINK_STATUS + 16'(4 * cluster), word);
+    status = net_status_t'(word[15:0]);
+    env.check(word[31:16] == 0 && status == want, $sformatf("LINK_STATUS[%0d] 0x%04h after the reset, expected 0x%04h",
+                                                            cluster, word[15:0], 16'(want)));
     env.apb.read(REG_ERROR, word);
     env.check(word == ERR_LINK, $sformatf("ERROR %0d after a cluster reset in a diagnosis run", word));
     env.apb.write(REG_ERROR, 32'h0);
@@ -1786,6 +1828,21 @@ class test_meet_diag extends tb_diag_test;
     env.check(word == 32'(1) << cluster, $sformatf("LINK_FAULT 0x%08h after a reset of cluster %0d", word, cluster));
     env.wait_ready();
   endtask
+
+  // A DN_LAUNCH naming the memory left the hub after the link's latest UP_READY reached it.
+  function bit launched_after_ready(int cluster, int mem);
+    tb_message_t seen[$];
+    messages(down_log[cluster], seen);
+    foreach (seen[k]) begin
+      dn_launch_t launch;
+      if (seen[k].op != int'(DN_LAUNCH) || seen[k].cycle - longint'(env.stages_down(cluster)) <=
+          tb_link_pkg::ready_since[cluster])
+        continue;
+      launch = dn_launch_t'(seen[k].payload[DN_LAUNCH_W-1:0]);
+      for (int l = 0; l < LANES; l++) if (launch.lane_valid[l] && int'(launch.lane_mem[l]) == mem) return 1;
+    end
+    return 0;
+  endfunction
 
   // A data bit stuck at one slows the march to one operation per UP_DIAG, so the group is
   // still running, with words buffered, when the reset comes.
