@@ -399,11 +399,51 @@ real-power check at the collars runs in every test.
        run without DIAG. It is taken without a code, reads back, and the run logs nothing. The
        next START, written with only PSTRB[0] set, must run in diagnosis with ARRAY and VERIFY,
        with results and log equal to the model's. Diagnosis runs on a memory with a stuck data
-       bit then meet a reset once eight words are logged. After a reset of its cluster the run
-       must end, the log must hold only the first words of the model's, with no overflow or
-       collision, and ERR_LINK and the cluster's fault bit must be set. After a hub reset the log
-       and its counters must read zero, right away and 3,000 cycles after the links are back,
-       and the memory must read ABORTED.
+       bit then meet a reset once eight words are logged. For the reset of its cluster every small
+       memory of that cluster runs, in index order. The run must end, the log must hold only the
+       first words of the model's, with no overflow or collision, and ERR_LINK and the cluster's
+       fault bit must be set. The logging memory and those that finished before it must read
+       NOT_TESTED with every field zero, a later one the model's record only if its DN_LAUNCH left
+       the hub once the link was ready again, and LINK_STATUS must count every lane, the lost one
+       as ABORTED. After a hub reset the log and its counters must read zero, right away and 3,000
+       cycles after the links are back, and the memory must read ABORTED.
+   * - meet_irq_done
+     - small, small_full
+     - Runs of three fault-free memories, each the same length from its START write, with a clear
+       of IRQ_STATUS[0] written to complete one cycle before, in and one cycle after the cycle the
+       bit is set. That cycle comes from a reference run and is confirmed in every run from the irq
+       pin. The pins are timed by a RELEASE write: repair_done rises in the next cycle, and the
+       collars of a busy cluster (in the default build, one just reset) leave the busy state Sd + 6
+       cycles after it. The bit must stay set unless the clear comes after the set cycle, and the
+       test fails unless each of the three placements happened. In the build without fuses
+       IRQ_STATUS[2] is set only by a RELEASE write, and APB alone cannot place a clear in that
+       cycle, so the min build has no case of it.
+   * - meet_boot_clear
+     - small_full
+     - Chip resets with one good pass and one with a bad CRC in the array, every boot the same
+       length from the reset. Clears of IRQ_STATUS[2] placed around the cycle repair_done rises,
+       and ERROR clears placed around the loader's ERR_FUSE_CRC, with ERROR zero and with ERROR
+       holding ERR_BUSY from a START during the boot. A clear in the cycle of the set leaves the
+       bit set, and the code is kept when ERROR was zero and lost when it held a code. Pins and
+       placements are checked as in meet_irq_done, and the boot must load the good pass.
+   * - meet_fuse_clear
+     - small_full
+     - PROGRAM with four passes in the array, so the pass ends after its walk with ERR_FUSE_FULL
+       and blows nothing. ERROR clears placed around that code, with ERROR zero and with ERROR
+       holding ERR_CONFIG from a refused START, with the outcomes and checks of meet_boot_clear.
+   * - meet_network_capture
+     - small_full
+     - NETWORK scans that go from Capture-DR through Pause-DR to Update-DR without a cycle in
+       Shift-DR, with one SIB open and with every SIB open. ENABLE writes over APB served while the
+       scan waits in Pause-DR must be overwritten by the captured mask where the SIB is open and
+       kept where it is closed, and stay so 200 cycles later.
+   * - meet_boot_links
+     - small_full
+     - A chip reset with every cluster held in reset, so no link is ready while the boot waits.
+       START, RELEASE and PROGRAM get ERR_BUSY, chain writes and writes to every kind of locked
+       register get PSLVERR without a code, ABORT and a FUSE_CTRL write with bit 0 clear are taken
+       without one, and RESULT reads get ERR_LINK. LINK_READY must read zero after every request,
+       none may take effect, and once the clusters leave reset the boot must load the array.
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad

@@ -1809,8 +1809,8 @@ class test_meet_diag extends tb_diag_test;
       env.check(word == want_word, $sformatf("RESULT[%0d][%0d] 0x%08h after a cluster reset in a diagnosis run, expected 0x%08h",
                                              cluster, m, word, want_word));
     end
-    $display("[%0d] %0d of %0d memories of cluster %0d launched after the reset once the link was ready", cycle,
-             relaunched, members.size(), cluster);
+    $display("[%0d] memory %s logging at the reset, %0d of the %0d memories of cluster %0d launched again once the link was ready",
+             cycle, tb_scoreboard::mem_name(num), relaunched, members.size(), cluster);
 
     want = '0;
     want.ready = 1'b1;
