@@ -1737,14 +1737,14 @@ class test_meet_diag extends tb_diag_test;
 
   // The log keeps the words that arrived before the reset, as the first words of the model's, and
   // neither the buffered words nor a cut-off UP_DIAG are stored or counted. Every small memory of
-  // the cluster runs, in index order, and the one with the stuck bit is logging when the reset
-  // comes. The reset clears the cluster's records, so that memory and those that finished before
-  // it read NOT_TESTED with every field zero. A later one reads the model's record only if its
-  // DN_LAUNCH left the hub once the link was ready again. LINK_STATUS counts the lost lane as
-  // ABORTED and every other lane with its own verdict.
+  // the cluster runs, in index order, and the one with the stuck bit, in the middle, is logging
+  // when the reset comes. The reset clears the cluster's records, so that memory and those that
+  // finished before it read NOT_TESTED with every field zero. A later one reads the model's record
+  // only if its DN_LAUNCH left the hub once the link was ready again. LINK_STATUS counts the lost
+  // lane as ABORTED and every other lane with its own verdict.
   task cluster_reset_in_diagnosis();
-    int num = list[0];
-    int cluster = num / MAX_MEMS;
+    int cluster = list[0] / MAX_MEMS;
+    int num;
     int all[$];
     int members[$];
     bit [31:0] word;
@@ -1757,6 +1757,7 @@ class test_meet_diag extends tb_diag_test;
     short_list(all);
     foreach (all[k]) if (all[k] / MAX_MEMS == cluster) members.push_back(all[k]);
     members.sort();
+    num = members[members.size()/2];
     env.clear_faults();
     stuck_bit(num, 0);
     env.enable_only(members);

@@ -296,8 +296,8 @@ class test_meet_boot_clear extends tb_cycle_test;
     end else begin
       side = side_of(completed, set_at);
       env.check(word == ((earlier ? side < 0 : side <= 0) ? ERR_FUSE_CRC : ERR_NONE),
-                $sformatf("ERROR clear completed in %0d, code in %0d, %s: ERROR %0d", completed, set_at,
-                          earlier ? "ERROR holding ERR_BUSY" : "ERROR zero", word));
+                $sformatf("ERROR clear completed in %0d, code in %0d, ERROR %s before: ERROR %0d", completed, set_at,
+                          earlier ? "busy" : "zero", word));
     end
     env.apb.write(REG_ERROR, 32'h0);
   endtask
@@ -392,8 +392,8 @@ class test_meet_fuse_clear extends tb_cycle_test;
     end
     side = side_of(completed, set_at);
     env.check(word == ((earlier ? side < 0 : side <= 0) ? ERR_FUSE_FULL : ERR_NONE),
-              $sformatf("ERROR clear completed in %0d, code in %0d, %s: ERROR %0d", completed, set_at,
-                        earlier ? "ERROR holding ERR_CONFIG" : "ERROR zero", word));
+              $sformatf("ERROR clear completed in %0d, code in %0d, ERROR %0d before: ERROR %0d", completed, set_at,
+                        earlier ? ERR_CONFIG : ERR_NONE, word));
   endtask
 endclass
 
@@ -465,8 +465,8 @@ class test_meet_network_capture extends tb_tap_test;
         env.apb.read(REG_ENABLE + 16'(4 * c), word);
         polls++;
       end while (word != expected && polls < 100);
-      env.check(word == expected, $sformatf("ENABLE[%0d] 0x%08h after a scan that shifted nothing, SIB %s, expected 0x%08h (captured 0x%08h, written over APB 0x%08h)",
-                                            c, word, sibs[c] ? "open" : "closed", expected, masks[c], written[c]));
+      env.check(word == expected, $sformatf("ENABLE[%0d] 0x%08h after a scan that shifted nothing, SIB open %0d, expected 0x%08h (captured 0x%08h, written over APB 0x%08h)",
+                                            c, word, sibs[c], expected, masks[c], written[c]));
       env.enables[c] = expected;
     end
     env.idle(200);
