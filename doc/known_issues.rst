@@ -298,15 +298,13 @@ Weaknesses found by reasoning
   of key order, which fails its cluster again before any UPDATE, so no
   top-level test reaches a paused boot load that ends in UPDATE. unit_boot
   paced reaches it with a slow fuse array.
-- **Rules without a test.** These outcomes of the specification's Requests
-  that meet are not checked by any test: a clear of IRQ_STATUS[0] or [2] in
-  the cycle its bit is set, and a clear of ERROR in the cycle the fuse
-  controller or the loader records a code; a NETWORK scan that shifts
-  nothing and writes the captured mask back; and each refusal of the boot
-  before any link is ready (meet_boot_busy holds one cluster's link down).
-  The specification does not say whether a memory whose cluster is reset
-  during a diagnosis run reads ABORTED or NOT_TESTED, so meet_diag does not
-  check that verdict.
+- **Rules without a test.** Three outcomes of the specification's rule for a
+  cluster reset during a run are not reached by any test: a memory that an
+  ABORT marks while its cluster's link is down, a group whose UP_DONE is on
+  its way to the hub when the reset comes, and a group launched after the
+  reset but before the link is ready again. meet_diag checks the rest of
+  that rule. In each of its runs the link was back before the next launch,
+  so every later memory of the reset cluster ran again.
 
 Test failures
 -------------
