@@ -298,13 +298,14 @@ Weaknesses found by reasoning
   of key order, which fails its cluster again before any UPDATE, so no
   top-level test reaches a paused boot load that ends in UPDATE. unit_boot
   paced reaches it with a slow fuse array.
-- **Rules without a test.** Three outcomes of the specification's rule for a
+- **Rules without a test.** Two outcomes of the specification's rule for a
   cluster reset during a run are not reached by any test: a memory that an
-  ABORT marks while its cluster's link is down, a group whose UP_DONE is on
-  its way to the hub when the reset comes, and a group launched after the
-  reset but before the link is ready again. meet_diag checks the rest of
-  that rule. In each of its runs the link was back before the next launch,
-  so every later memory of the reset cluster ran again.
+  ABORT marks while its cluster's link is down, and a group whose UP_DONE is
+  on its way to the hub when the reset comes. meet_diag and
+  meet_reset_launch check the rest of that rule. In every run of meet_diag
+  the link was back before the next launch, so a group launched while the
+  link is down after a reset that ends at once is reached only through the
+  answer time-out, by meet_reset_launch.
 
 Test failures
 -------------

@@ -444,6 +444,15 @@ real-power check at the collars runs in every test.
        register get PSLVERR without a code, ABORT and a FUSE_CTRL write with bit 0 clear are taken
        without one, and RESULT reads get ERR_LINK. LINK_READY must read zero after every request,
        none may take effect, and once the clusters leave reset the boot must load the array.
+   * - meet_reset_launch
+     - small_full
+     - One cluster held in reset while its first group runs, with a budget that holds one group at
+       a time. A RESULT read of it must end at the answer time-out after LINK_TIMEOUT + 6 wait
+       states with ERR_LINK. The lost group and every group launched while the link is down must
+       complete, so the run ends before the reset does, with LINK_STATUS counting every lane as
+       ABORTED and no power left. Once the reset ends the link must come back without another
+       code, every memory of the cluster must read NOT_TESTED with every field zero, and a checked
+       run follows.
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad

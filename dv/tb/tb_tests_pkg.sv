@@ -26,7 +26,7 @@ package tb_tests_pkg;
 `include "tb_tests_cover.svh"
 `include "tb_tests_abort_race.svh"
 `include "tb_tests_meet.svh"
-`include "tb_tests_meet_cycle.svh"
+`include "tb_tests_meet_rules.svh"
 `include "tb_tests_timeout.svh"
 `include "tb_tests_abort_reset.svh"
 `include "tb_tests_enable_pause.svh"
@@ -50,7 +50,7 @@ package tb_tests_pkg;
       if (test != null) return test;
       test = create_meet_test(name);
       if (test != null) return test;
-      test = create_meet_cycle_test(name);
+      test = create_meet_rules_test(name);
       if (test != null) return test;
       test = create_timeout_test(name);
       if (test != null) return test;

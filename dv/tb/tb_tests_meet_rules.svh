@@ -621,8 +621,93 @@ class test_meet_boot_links extends tb_fuse_test;
   endtask
 endclass
 
+// LAUNCHES WHILE A RESET CLUSTER'S LINK IS DOWN
+// A cluster is held in reset while one of its groups runs, and a RESULT read of it ends at the
+// answer time-out, which takes the link down. The group completes with every lane ABORTED, and
+// the memories still pending are launched while the link is down, so they complete the same
+// way without being sent. The budget holds one group at a time. The run ends before the reset
+// does, and once the link is back every memory of the cluster reads NOT_TESTED while
+// LINK_STATUS counts every lane as ABORTED.
+class test_meet_reset_launch extends tb_link_test;
+  virtual task body();
+    int held;
+    int budget = 0;
+    int pending;
+    int waited = 0;
+    int limit = env.apb.max_wait;
+    bit [31:0] word;
+    bit slverr;
+    bit done;
+    net_status_t want;
+
+    process::self().srandom(env.seed);
+    held = $urandom_range(N_CLUSTERS - 1);
+    for (int m = 0; m < N_MEMS; m++) begin
+      int num = tb_env::number(held, m);
+      if (env.entry_of(num).addr_bits <= 10) begin
+        list.push_back(num);
+        if (int'(env.entry_of(num).weight) > budget) budget = int'(env.entry_of(num).weight);
+      end
+    end
+    standard_setup(budget);
+    env.enable_only(list);
+    env.apb.write(REG_ERROR, 32'h0);
+
+    // hold the cluster while its first group runs
+    env.start(CTRL_ARRAY);
+    while (cmd_now[held].lane_valid == '0 && waited++ < 100_000) @(env.sys.cb);
+    env.idle(20);
+    env.apb.read(REG_LINK_STATUS + 16'(4 * held), word);
+    pending = list.size() - int'(word[13:8]) - $countones(cmd_now[held].lane_valid);
+    env.check(word[1] && pending > 0, $sformatf("LINK_STATUS[%0d] 0x%04h with %0d memories pending, so no launch can follow the reset",
+                                                held, word[15:0], pending));
+    env.drive_reset(BLOCK_CLUSTER, held, 1'b0);
+    env.idle(20);
+
+    // the read meets the time-out
+    env.apb.max_wait = 2 * LINK_TIMEOUT;
+    env.apb.access(0, result_addr(held, list[0] % MAX_MEMS), 32'h0, word, slverr);
+    env.apb.max_wait = limit;
+    env.check(slverr && word == 0 && env.apb.last_wait == LINK_TIMEOUT + 6,
+              $sformatf("RESULT read of cluster %0d held in reset: PSLVERR %0d, 0x%08h after %0d wait states", held,
+                        slverr, word, env.apb.last_wait));
+    expect_error(ERR_LINK, "a RESULT read of a cluster held in reset");
+    env.wait_done(200_000, done);
+    if (!done) return;
+    env.check(!tb_link_pkg::ready[held], $sformatf("link of cluster %0d up before the run ended, so the case was missed",
+                                                   held));
+    want = '0;
+    want.fault = 1'b1;
+    want.any_other = 1'b1;
+    want.finished = 6'(list.size());
+    env.apb.read(REG_LINK_STATUS + 16'(4 * held), word);
+    env.check(word == 32'(want), $sformatf("LINK_STATUS[%0d] 0x%04h at the end of the run, expected 0x%04h", held,
+                                           word[15:0], 16'(want)));
+    env.apb.read(REG_POWER, word);
+    env.check(word[15:0] == 0, $sformatf("active power %0d at the end of the run", word[15:0]));
+    $display("[%0d] %0d memories of cluster %0d pending at its reset, run ended with the link down", cycle, pending,
+             held);
+
+    // records once the link is back
+    env.drive_reset(BLOCK_CLUSTER, held, 1'b1);
+    wait_links("the reset");
+    expect_error(ERR_NONE, "the end of a reset that met the time-out");
+    foreach (list[k]) begin
+      env.apb.read(result_addr(held, list[k] % MAX_MEMS), word);
+      env.check(word == 0, $sformatf("RESULT of memory %s 0x%08h after its cluster's reset", tb_scoreboard::mem_name(
+                list[k]), word));
+    end
+    want.ready = 1'b1;
+    env.apb.read(REG_LINK_STATUS + 16'(4 * held), word);
+    env.check(word == 32'(want), $sformatf("LINK_STATUS[%0d] 0x%04h once the link is back, expected 0x%04h", held,
+                                           word[15:0], 16'(want)));
+    foreach (list[k]) random_faults(list[k]);
+    checked_run();
+  endtask
+endclass
+
 // TEST SELECTION
-function automatic tb_test create_meet_cycle_test(string name);
+function automatic tb_test create_meet_rules_test(string name);
   case (name)
     "meet_irq_done": begin
       test_meet_irq_done t = new();
@@ -642,6 +727,10 @@ function automatic tb_test create_meet_cycle_test(string name);
     end
     "meet_boot_links": begin
       test_meet_boot_links t = new();
+      return t;
+    end
+    "meet_reset_launch": begin
+      test_meet_reset_launch t = new();
       return t;
     end
     default: return null;
