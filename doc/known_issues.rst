@@ -174,10 +174,18 @@ Checks bounded or outside CI
   register stand-ins for its four analyzers and its diagnosis buffer
   (pnr-cluster_flat), which are laid out alone (pnr-bira,
   pnr-cluster_diag). The README's layout table names the commit each block
-  was laid out on. tj_boot and tj_regs were laid out before later changes
-  to their RTL (the paced loader with a shared store, and ERR_CHAIN on a
-  failed APB OPEN). Their layouts on the present RTL were in detailed
-  routing at our stop.
+  was laid out on, and for every block but tj_boot and tj_regs make
+  pnr-same found the same generic netlist at that commit and at the
+  release. tj_boot and tj_regs were laid out before later changes to their
+  RTL (the paced loader with a shared store, and ERR_CHAIN on a failed APB
+  OPEN), and neither has been laid out on the present RTL. Two runs of
+  each reached detailed routing and were stopped there, one at the end of
+  a working period and one by us to free memory for the netlist checks.
+  In the second, tj_boot (25,444 nets, 40% utilization, no global routing
+  overflow) had 7,569 violations after the first pass of detailed routing,
+  which took 36 minutes on a loaded machine, and 5,637 halfway through the
+  second. tj_regs (18,738 nets, 22% utilization) had 5,281 after the first
+  pass and 858 after the second.
   The full-size figures of tj_cluster, tj_top and tj_sched come from make
   synth only.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
@@ -199,15 +207,24 @@ Targets missed
   clock tree does not balance. The flat layout (pnr-cluster_flat) covers
   the cluster's own logic instead, so make pnr, which runs both, fails on
   this block.
-- **CI time.** A clean-clone ``.ci/run`` of a6ea297 (empty HOME, cold
-  compiler cache) passed in 52 minutes 35 seconds on eight cores, against
-  the aim of about 30 minutes, while four layout jobs of one to three
-  threads each ran beside it. Its C++ builds took 11 to 15 minutes each for
-  the top-level benches (883 s for the full-size one), and the longest
-  proof, handshake_mixed_dst_async, 817 s. The run has not been repeated
-  on a quiet machine. The last two-core run, pinned with taskset, took 74
-  minutes 40 seconds on an older commit with fewer tests, inside the
-  90-minute limit, and it has not been measured on the present commit.
+- **CI time.** CI misses both of its time figures. A clean clone of
+  00aeb65, the release RTL, was run with ``.ci/run`` pinned to two cores
+  with taskset (empty HOME, cold compiler cache) while the other six cores
+  ran layouts, acceptance chips and synthesis. It had not finished after
+  120 minutes, the point where CI stops, and we stopped it there. By then
+  it had built every bench (the top-level benches took 552 to 660 s each,
+  the full-size one 2,030 s), run lint, elaboration and the 17 proofs, all
+  148 tests of the full build and about 55 of the 113 tests of the min
+  build. The mixes, the full-size test, the 33 mutants and the coverage
+  check were still to run, so we expect well over two and a half hours on
+  two cores, against the limit of 90 minutes. The last two-core run that
+  finished, on the older 321f209 with far fewer tests, took 74 minutes 40
+  seconds. On eight cores a clean clone of a6ea297 passed in 52 minutes 35
+  seconds with four layout jobs beside it, against the aim of about 30
+  minutes. Most of the time is simulation of the top-level tests (about
+  2.4 CPU hours for the two small builds in that run) and the bench builds.
+  CI needs to be cut to about a third on two cores; moving tests out of CI
+  needs the architect's approval beyond the mix benches already approved.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -324,6 +341,30 @@ Weaknesses found by reasoning
   of key order, which fails its cluster again before any UPDATE, so no
   top-level test reaches a paused boot load that ends in UPDATE. unit_boot
   paced reaches it with a slow fuse array.
+- **Scheduler estimate.** The specification gives what the per-type time
+  estimate counts, but not its width, the value it saturates at, how a
+  saturated estimate enters the critical test, the share cap and the size
+  raise, or whether the spare pass of a type without spare rows or columns
+  is counted. The model's group time leaves out a spare pass that does not
+  run. pause_max uses a budget that holds every group at once, so the order
+  of groups cannot show in it.
+- **Branches not reached.** Three branches of rtl/ are not reached by any
+  test and not excluded. By our reading of the RTL, the default arm of
+  tj_sched's state case and the return from group sizing to the scan with
+  no memory taken cannot be reached by any legal input (the state register
+  is reset and only takes named states, and a cluster is admitted only when
+  its first pending memory fits or is over the whole budget). The
+  saturation of tj_sched_time's estimate is reached by a selected section
+  with a pause of at least 2^24 - 32 cycles, which only the full count of
+  pause_max (outside CI) has.
+- **Boot checks of the full-size bench.** boot_accept checks that the
+  boot takes at least as many cycles as the model's shift count, but the
+  model counts one cycle per shift where a paced load takes two, so the
+  check is loose. The model's boot estimate (2,091 cycles) is printed but
+  not checked against the measured boot (3,271 cycles at no stages).
+- **Test time-out.** When dv/run.py times out a bench build, it stops the
+  build's driver but not the compiler processes it started, which keep
+  running until they end.
 - **Rules without a test.** Two outcomes of the specification's rule for a
   cluster reset during a run are not reached by any test: a memory that an
   ABORT marks while its cluster's link is down, and a group whose UP_DONE is

@@ -14,7 +14,9 @@ to it. The collars of a cluster connect to that cluster's controller
 reaches the hub (`tj_top`) over a narrow registered link with 0 to 4
 `tj_link_pipe` stages per direction. The memories and the eFuse array are
 testbench models. Ports, links, registers and algorithms are specified in
-`doc/interface.rst`.
+the interface specification (`doc/interface.rst`).
+
+This is version 1.0.
 
 ```
   JTAG --> tj_tap ==(handshake)==+
@@ -162,7 +164,7 @@ link stages in each direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,340 against 5,120 cycles) | `make test` (test_time) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,499 against 16,384 cycles) | `make test` (test_time) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,293 against 68,438 cycles) | `make test` (test_time) |
-| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | 2,561 to 5,557 cycles over the loader's unit budget cases at two stages, 2,112-bit chains, every healthy chain paced and loaded once; at the top level with 1,472-bit chains and types that differ between clusters, 3,257 cycles at two stages, 3,271 and 3,319 at 0 and 4 (0 and 4 stages measured before the loader's last change, which only counts dropped records in BOOT_STATUS) | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
+| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,553 to 5,549, 2,561 to 5,557 and 2,569 to 5,565 cycles at 0, 2 and 4 stages, and 2,783 to 5,793 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,257 cycles at two stages | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,315 cycles | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | on the present RTL only the first 250 chips of the build without fuses: 0 disagreements (a6ea297, 1,558 s); earlier, 0 disagreements without fuses before the cluster split, and with fuses all 2,000 chips agreeing under a re-test check since narrowed (see the known issues) | `make accept` |
@@ -170,17 +172,17 @@ link stages in each direction.
 | Test plan cover points | every point hit | 151 of 151 | `make coverage` (in the `.ci/run` of a6ea297) |
 | Formal proofs | every property proved | all 17 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of a6ea297) |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
-| tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps | `make synth-collar` |
-| tj_cluster at 32 memories | no negative slack | 159,305 cells, +1,288 ps | `make synth-cluster` |
+| tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps, hold +100 ps | `make synth-collar` |
+| tj_cluster at 32 memories | no negative slack | 159,453 cells, +1,288 ps, hold +75 ps | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 472,917 cells, +718 ps, hold +55 ps | `make synth-top` |
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 97,501 cells, +718 ps (hold +74 ps), on a6ea297 | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
-| Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 104 s on two threads on a loaded machine | `make model` (outside CI) |
+| Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of a6ea297) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; tj_cluster with analyzer macros stopped in clock tree synthesis, and tj_boot and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 52 min 35 s for a clean clone of a6ea297, 391 passed and 0 failed, while four layout jobs ran beside it (not met, see the known issues) | `.ci/run` |
-| CI time on two cores | at most 90 minutes | not measured on the present commit; 74 min 40 s for a clean clone of the older 321f209 pinned with taskset (see the known issues) | `.ci/run` |
+| CI time on two cores | at most 90 minutes | not met: a clean clone of 00aeb65 pinned to two cores with taskset had not finished at 120 minutes, with about half of the min build's tests, the mixes, the mutants and the coverage check still to run (see the known issues) | `.ci/run` |
 
 ### Layout
 
@@ -231,7 +233,11 @@ flow's reports. A block must stay under 40,000 cells, so:
   it holds a cell of its own (top-wiring-min and top-wiring-full).
 
 Cells are the standard cells after routing, tap cells and buffers
-included. The commit column names the RTL each figure was measured on.
+included. The commit column names a commit whose RTL, shell and layout
+settings the block was laid out from. For every block laid out before the
+release, `make pnr-same-<block> OLD=<commit>` synthesized the block at that
+commit and at the release to generic gates, and the two netlists were the
+same text.
 
 | Block | Size | Corner | Cells | Area (um^2) | Utilization | Setup WNS (ps) | Hold WNS (ps) | Router DRC | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -245,16 +251,16 @@ included. The commit column names the RTL each figure was measured on.
 | tj_group_seq with tj_march | shift-lane shell, 18 pins | BC | 11,867 | 2,250 | 42% | +1,744 | +27.6 | 0 | 0576a00 | `make pnr` (pnr-sequencer) |
 | tj_rchain | as built | WC | 794 | 95 | 43% | +1,724 | +51.8 | 0 | 281572f | `make pnr` (pnr-rchain) |
 | tj_rchain | as built | BC | 794 | 95 | 43% | +1,874 | +48.8 | 0 | 281572f | `make pnr` (pnr-rchain) |
-| tj_link_pipe | 4 stages | WC | 434 | 81 | 50% | +1,743 | +27.1 | 0 | 8e6a025 | `make pnr` (pnr-pipe) |
-| tj_link_pipe | 4 stages | BC | 434 | 81 | 50% | +1,883 | +33.6 | 0 | 8e6a025 | `make pnr` (pnr-pipe) |
-| tj_cluster_rx | as built | WC | 866 | 118 | 48% | +1,739 | +27.0 | 0 | 8e6a025 | `make pnr` (pnr-cluster_rx) |
-| tj_cluster_rx | as built | BC | 866 | 118 | 48% | +1,881 | +49.2 | 0 | 8e6a025 | `make pnr` (pnr-cluster_rx) |
+| tj_link_pipe | 4 stages | WC | 434 | 81 | 50% | +1,743 | +27.1 | 0 | 3512083 | `make pnr` (pnr-pipe) |
+| tj_link_pipe | 4 stages | BC | 434 | 81 | 50% | +1,883 | +33.6 | 0 | 3512083 | `make pnr` (pnr-pipe) |
+| tj_cluster_rx | as built | WC | 866 | 118 | 48% | +1,739 | +27.0 | 0 | 3512083 | `make pnr` (pnr-cluster_rx) |
+| tj_cluster_rx | as built | BC | 866 | 118 | 48% | +1,881 | +49.2 | 0 | 3512083 | `make pnr` (pnr-cluster_rx) |
 | tj_cluster_link | 32 memories | WC | 19,917 | 2,436 | 43% | +920 | +32.5 | 0 | 68e8617 | `make pnr` (pnr-cluster_link) |
 | tj_cluster_link | 32 memories | BC | 19,917 | 2,436 | 43% | +1,237 | +50.9 | 0 | 68e8617 | `make pnr` (pnr-cluster_link) |
 | tj_cluster_diag | as built | WC | 15,041 | 2,045 | 42% | +847 | +32.8 | 0 | c2fa9f3 | `make pnr` (pnr-cluster_diag) |
 | tj_cluster_diag | as built | BC | 15,041 | 2,045 | 42% | +1,441 | +43.5 | 0 | c2fa9f3 | `make pnr` (pnr-cluster_diag) |
-| tj_diag | 2 clusters, 12 fakeram7_256x32 | WC | 5,186 | 4,673 | 42% | +1,471 | +40.4 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
-| tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 8e6a025 | `make pnr` (pnr-diag) |
+| tj_diag | 2 clusters, 12 fakeram7_256x32 | WC | 5,186 | 4,673 | 42% | +1,471 | +40.4 | 0 | 3512083 | `make pnr` (pnr-diag) |
+| tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 3512083 | `make pnr` (pnr-diag) |
 | tj_tap | 2 clusters | WC | 4,987 | 737 | 43% | +1,464 | +29.6 | 0 | c2fa9f3 | `make pnr` (pnr-tap) |
 | tj_tap | 2 clusters | BC | 4,987 | 737 | 43% | +1,740 | +26.4 | 0 | c2fa9f3 | `make pnr` (pnr-tap) |
 | tj_sched | 2 clusters of 4 memories, flat | WC | 36,098 | 4,440 | 41% | +535 | +62.8 | 0 | fcda8ca | `make pnr` (pnr-sched) |
@@ -271,7 +277,7 @@ included. The commit column names the RTL each figure was measured on.
 | tj_fuse | 2 clusters of 4 memories | BC | 8,021 | 1,033 | 41% | +1,388 | +42.1 | 0 | 777d401 | `make pnr` (pnr-fuse) |
 | tj_boot | 2 clusters of 4 memories | WC | 12,947 | 1,702 | 40% | +698 | +32.8 | 0 | 281572f | `make pnr` (pnr-boot) |
 | tj_boot | 2 clusters of 4 memories | BC | 12,947 | 1,702 | 40% | +1,331 | +47.7 | 0 | 281572f | `make pnr` (pnr-boot) |
-| tj_sched_time | as built | WC | 12,878 | 1,492 | 22% | +612 | +41.4 | 0 | 321f209 | `make pnr` (pnr-sched_time) |
-| tj_sched_time | as built | BC | 12,878 | 1,492 | 22% | +1,424 | +52.6 | 0 | 321f209 | `make pnr` (pnr-sched_time) |
+| tj_sched_time | as built | WC | 12,878 | 1,492 | 22% | +612 | +41.4 | 0 | a8043be | `make pnr` (pnr-sched_time) |
+| tj_sched_time | as built | BC | 12,878 | 1,492 | 22% | +1,424 | +52.6 | 0 | a8043be | `make pnr` (pnr-sched_time) |
 | tj_regs | 2 clusters of 4 memories | WC | 20,146 | 2,341 | 22% | +598 | +58.4 | 0 | c2fa9f3 | `make pnr` (pnr-regs) |
 | tj_regs | 2 clusters of 4 memories | BC | 20,146 | 2,341 | 22% | +1,164 | +50.4 | 0 | c2fa9f3 | `make pnr` (pnr-regs) |
