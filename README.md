@@ -122,6 +122,7 @@ make synth-sched # tj_sched alone at full size, between registers (outside CI)
 make netlist-test # one_cluster on the synthesized tj_top and tj_cluster netlists (outside CI)
 make netlist-x    # the same netlists reset from X in Icarus, every control output known (outside CI)
 make pnr      # each block placed and routed at the slow and fast corners (outside CI)
+make pnr-same-<block> OLD=<commit> # whether a block's logic is the one laid out at that commit (outside CI)
 ```
 
 CI runs `bash .ci/run`, which installs what is missing and calls `make ci`
