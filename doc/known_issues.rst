@@ -139,23 +139,21 @@ Checks bounded or outside CI
   pause-max runs the full count outside CI. The full count has not been
   run. Only it reaches the saturated estimate and the top bits of the
   pause counter.
-- **Acceptance runs.** make accept runs outside CI, 2,000
-  seeded chips in each build. Neither build has been run on the present
-  RTL. The last whole run without fuses was made before the cluster split
-  and found no disagreement. The last run with fuses ran all 2,000 chips,
-  and every verdict agreed with the model and the solver, but its re-test
-  after the reboot flagged 32 of the first 994 chips, each a run without a
-  verify pass where the test demanded zero fails although the model
-  predicted the verify failure. The test now demands zero fails only after
-  a run with a verify pass, and has not been run on all 2,000 chips since.
-  On the present RTL only the first 250 chips of the build without TAP,
-  fuses and diagnosis have run (a6ea297, random_chips_0 of
-  ``small.accept.list``, 1,558 s): every verdict agreed with the model and
-  the solver.
+- **Acceptance runs.** make accept runs outside CI, 2,000 seeded chips in
+  each build. On the present RTL the build without TAP, fuses and
+  diagnosis ran all 2,000 chips and every verdict agreed with the model and
+  the solver (1,815 to 1,935 CPU seconds per 250 chips). The fuse build ran
+  the first 1,000 chips (random_chips_0 to _3 of
+  ``small_full.accept.list``, 2,640 to 2,866 CPU seconds per 250): every
+  verdict agreed, and 775 passes were programmed, decoded to the model's
+  records and rebooted, with every re-test passing. Its other 1,000 chips
+  (random_chips_4 to _7) have not been run on the present RTL.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
-  Both passed before the loader and fuse controller changes of this
-  release and have not been repeated since (see the README). What the
+  Both pass on the present RTL. The flow's RAM size check first refused
+  tj_top there, because Yosys turns the loader's type map lookups into
+  constant ROMs of 2,048 x 3 bits for that configuration's type map, so
+  ``syn/block/config.mk`` raises the check's limit to 8,192 bits. What the
   checks leave out:
 
   - The Verilator run uses each cell's Liberty function instead of the

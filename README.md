@@ -154,10 +154,9 @@ Figures from the fixed-seed runs of `make test`, from the synthesis
 targets and from `make pnr`. Synthesis timing is taken before placement at
 the slow corner, with the reset excluded, so it is an early figure and not a
 sign-off result. The full-size figures of tj_cluster, tj_top and tj_sched
-come from synthesis only. Except for tj_sched alone, the synthesis figures
-and the netlist checks were measured before the loader, fuse controller and
-scheduler changes of this version and have not been repeated on it. Test time is measured with two
-link stages in each direction.
+come from synthesis only. Every figure below was measured on the RTL of
+this version, except where a row names an older commit or says otherwise.
+Test time is measured with two link stages in each direction.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -168,19 +167,19 @@ link stages in each direction.
 | Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,553 to 5,549, 2,561 to 5,557 and 2,569 to 5,565 cycles at 0, 2 and 4 stages, and 2,783 to 5,793 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,257 cycles at two stages | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,315 cycles | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
-| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | on the present RTL only the first 250 chips of the build without fuses: 0 disagreements (a6ea297, 1,558 s); earlier, 0 disagreements without fuses before the cluster split, and with fuses all 2,000 chips agreeing under a re-test check since narrowed (see the known issues) | `make accept` |
-| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,657 of 4,672), 98.2% of branches (1,966 of 2,003) | `make coverage` (in the `.ci/run` of a6ea297) |
-| Test plan cover points | every point hit | 151 of 151 | `make coverage` (in the `.ci/run` of a6ea297) |
-| Formal proofs | every property proved | all 17 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of a6ea297) |
+| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: the first 1,000 chips, 0 disagreements, 775 fuse passes programmed, decoded and rebooted with every check passing (the other 1,000 not run, see the known issues) | `make accept` |
+| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,657 of 4,672), 98.2% of branches (1,966 of 2,003) | `make coverage` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
+| Test plan cover points | every point hit | 151 of 151 | `make coverage` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
+| Formal proofs | every property proved | all 17 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps, hold +100 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,453 cells, +1,288 ps, hold +75 ps | `make synth-cluster` |
-| tj_top at 32 clusters, every option on | no negative slack | 472,917 cells, +718 ps, hold +55 ps | `make synth-top` |
-| tj_sched alone at full size (32 x 32, every option on) | no negative slack | 97,501 cells, +718 ps (hold +74 ps), on a6ea297 | `make synth-sched` |
-| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 106,136 cycles in 101 s, the same cycles and checks as on the RTL | `make netlist-test` (outside CI) |
+| tj_top at 32 clusters, every option on | no negative slack | 590,017 cells, +678 ps, hold +55 ps | `make synth-top` |
+| tj_sched alone at full size (32 x 32, every option on) | no negative slack | 97,501 cells, +718 ps (hold +74 ps), on a6ea297, whose RTL is this version's | `make synth-sched` |
+| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles in 224 s, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine | `make model` (outside CI) |
-| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of a6ea297) |
+| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; tj_cluster with analyzer macros stopped in clock tree synthesis, and tj_boot and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 52 min 35 s for a clean clone of a6ea297, 391 passed and 0 failed, while four layout jobs ran beside it (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | not met: a clean clone of 00aeb65 pinned to two cores with taskset had not finished at 120 minutes, with about half of the min build's tests, the mixes, the mutants and the coverage check still to run (see the known issues) | `.ci/run` |
