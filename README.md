@@ -180,7 +180,7 @@ Test time is measured with two link stages in each direction.
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed so far (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; tj_cluster with analyzer macros stopped in clock tree synthesis, and tj_boot and tj_regs were laid out before later RTL changes (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; 18 of them have the release logic (`make pnr-same`), while tj_boot and tj_regs were laid out before later RTL changes and have not completed a layout on it; tj_cluster with analyzer macros stops in clock tree synthesis (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 52 min 35 s for a clean clone of a6ea297, 391 passed and 0 failed, while four layout jobs ran beside it (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | not met: a clean clone of 00aeb65 pinned to two cores with taskset had not finished at 120 minutes, with about half of the min build's tests, the mixes, the mutants and the coverage check still to run (see the known issues) | `.ci/run` |
 
