@@ -48,34 +48,31 @@ Checks bounded or outside CI
   (fullsize_full) runs boot_accept at two link stages in CI
   (``fullsize_full.list``). boot_accept at 0 and 4 stages and boot_reset
   at 0, 2 and 4 stages stay in ``fullsize_full.boot.list`` and run only in
-  make boot-full, because boot_reset takes 20 to 36 minutes on a loaded
+  make boot-full, because boot_reset takes 25 to 55 minutes on a loaded
   machine. The pre-build step verilates tj_cluster once, at 32 memories and
   with its bound checkers, as a Verilator library, and the bench links that
   one model at all 32 positions. The bench is built without coverage.
 
-  make boot-full with two jobs, from no compiler cache, built the bench in
-  1,186 s and peaked at 6.8 GB of resident memory summed over its
-  processes (1.9 GB in verilation, the largest one), while two layouts and
-  other builds kept 12 to 19 jobs runnable on the eight cores. Its five
-  tests passed, and took these wall times with boot_accept at two stages
-  on the same build:
+  make boot-full with two jobs on the present RTL built the bench in
+  1,770 s (a first build under heavier load ran past the 3,600 s limit and
+  was repeated), while acceptance chips, synthesis and layouts kept the
+  eight cores busy. Its five tests passed, and took these wall times:
 
   =============== ======= =========
   Test            Stages  Wall time
   =============== ======= =========
-  boot_accept     0       394 s
-  boot_accept     2       218 s
-  boot_accept     4       361 s
-  boot_reset      0       2,049 s
-  boot_reset      2       2,169 s
-  boot_reset      4       1,206 s
+  boot_accept     0       1,301 s
+  boot_accept     4       1,255 s
+  boot_reset      0       3,245 s
+  boot_reset      2       2,996 s
+  boot_reset      4       1,534 s
   =============== ======= =========
 
-  That run was made before the loader's last change, which makes
-  BOOT_STATUS count a record dropped as out of order, and has not been
-  repeated. Verilator 5.052 writes the scheduling code of every collar and
-  every collar checker once per instance, for all 1,024 memories, so the
-  simulation ran at 60 to 110 cycles a second. A cheaper bench needs the
+  boot_reset at no stages came within six minutes of the 3,600 s limit of
+  make boot-full on that loaded machine. Verilator 5.052 writes the
+  scheduling code of every collar and every collar checker once per
+  instance, for all 1,024 memories, so the simulation ran at 35 to 110
+  cycles a second. A cheaper bench needs the
   collars out of the top-level model, for example inside the cluster
   library, which we have not tried. The min build at full size (fullsize)
   still places tj_cluster inline and has no list.
