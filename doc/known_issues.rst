@@ -218,8 +218,8 @@ Targets missed
   seconds with four layout jobs beside it, against the aim of about 30
   minutes. Most of the time is simulation of the top-level tests (about
   2.4 CPU hours for the two small builds in that run) and the bench builds.
-  CI needs to be cut to about a third on two cores; moving tests out of CI
-  needs the architect's approval beyond the mix benches already approved.
+  CI needs to be cut to about a third on two cores. Which tests may leave
+  CI, beyond folding the three mix benches into one, is not decided yet.
 
 Weaknesses found by reasoning
 -----------------------------
