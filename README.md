@@ -16,8 +16,6 @@ reaches the hub (`tj_top`) over a narrow registered link with 0 to 4
 testbench models. Ports, links, registers and algorithms are specified in
 the interface specification (`doc/interface.rst`).
 
-This is version 1.0.
-
 ```
   JTAG --> tj_tap ==(handshake)==+
   APB4 ---------------------> tj_regs <--> tj_sched
