@@ -170,18 +170,9 @@ Checks bounded or outside CI
   register stand-ins for its four analyzers and its diagnosis buffer
   (pnr-cluster_flat), which are laid out alone (pnr-bira,
   pnr-cluster_diag). The README's layout table names the commit each block
-  was laid out on, and for every block but tj_boot and tj_regs make
-  pnr-same found the same generic netlist at that commit and at the
-  release. tj_boot and tj_regs were laid out before later changes to their
-  RTL (the paced loader with a shared store, and ERR_CHAIN on a failed APB
-  OPEN), and neither has been laid out on the present RTL. Two runs of
-  each reached detailed routing and were stopped there, one at the end of
-  a working period and one by us to free memory for the netlist checks.
-  In the second, tj_boot (25,444 nets, 40% utilization, no global routing
-  overflow) had 7,569 violations after the first pass of detailed routing,
-  which took 36 minutes on a loaded machine, and 5,637 halfway through the
-  second. tj_regs (18,738 nets, 22% utilization) had 5,281 after the first
-  pass and 858 after the second.
+  was laid out on. tj_boot and tj_regs were laid out on the present RTL,
+  and for every other block make pnr-same found the same generic netlist at
+  its commit and on the present RTL.
   The full-size figures of tj_cluster, tj_top and tj_sched come from make
   synth only.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a

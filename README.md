@@ -178,7 +178,7 @@ Test time is measured with two link stages in each direction.
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; 18 of them have the release logic (`make pnr-same`), while tj_boot and tj_regs were laid out before later RTL changes and have not completed a layout on it; tj_cluster with analyzer macros stops in clock tree synthesis (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole; every one of them with the present logic (tj_boot and tj_regs laid out on it, the other 18 shown by `make pnr-same` to have it); tj_cluster with analyzer macros stops in clock tree synthesis (see the known issues) | `make pnr` |
 | CI time on eight cores | about 30 minutes | 52 min 35 s for a clean clone of a6ea297, 391 passed and 0 failed, while four layout jobs ran beside it (not met, see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | not met: a clean clone of 00aeb65 pinned to two cores with taskset had not finished at 120 minutes, with about half of the min build's tests, the mixes, the mutants and the coverage check still to run (see the known issues) | `.ci/run` |
 
@@ -219,8 +219,7 @@ flow's reports. A block must stay under 40,000 cells, so:
   flat-port shell in `syn/hub/` at two clusters of four memories. tj_tap
   holds both clock crossings, which the SDC bounds to one clk period. The
   pin-heavy shells get a lower utilization so their pins fit around the
-  die. The hub units not laid out yet, and the hub units whose RTL changed
-  after their layout, are listed in the known issues.
+  die.
 - tj_sched is laid out whole through its shell at two clusters of four
   memories, synthesized flat (pnr-sched), which also places the
   repair-done flop and the OR gates that tj_top's wiring leaves to it.
@@ -273,9 +272,9 @@ same text.
 | tj_hub_link | as built | BC | 6,619 | 742 | 30% | +1,680 | +44.8 | 0 | 777d401 | `make pnr` (pnr-hub_link) |
 | tj_fuse | 2 clusters of 4 memories | WC | 8,021 | 1,033 | 41% | +1,257 | +28.0 | 0 | 777d401 | `make pnr` (pnr-fuse) |
 | tj_fuse | 2 clusters of 4 memories | BC | 8,021 | 1,033 | 41% | +1,388 | +42.1 | 0 | 777d401 | `make pnr` (pnr-fuse) |
-| tj_boot | 2 clusters of 4 memories | WC | 12,947 | 1,702 | 40% | +698 | +32.8 | 0 | 281572f | `make pnr` (pnr-boot) |
-| tj_boot | 2 clusters of 4 memories | BC | 12,947 | 1,702 | 40% | +1,331 | +47.7 | 0 | 281572f | `make pnr` (pnr-boot) |
+| tj_boot | 2 clusters of 4 memories | WC | 26,712 | 3,380 | 40% | +368 | +57.9 | 0 | 2f34de6 | `make pnr` (pnr-boot) |
+| tj_boot | 2 clusters of 4 memories | BC | 26,712 | 3,380 | 40% | +1,330 | +48.3 | 0 | 2f34de6 | `make pnr` (pnr-boot) |
 | tj_sched_time | as built | WC | 12,878 | 1,492 | 22% | +612 | +41.4 | 0 | a8043be | `make pnr` (pnr-sched_time) |
 | tj_sched_time | as built | BC | 12,878 | 1,492 | 22% | +1,424 | +52.6 | 0 | a8043be | `make pnr` (pnr-sched_time) |
-| tj_regs | 2 clusters of 4 memories | WC | 20,146 | 2,341 | 22% | +598 | +58.4 | 0 | c2fa9f3 | `make pnr` (pnr-regs) |
-| tj_regs | 2 clusters of 4 memories | BC | 20,146 | 2,341 | 22% | +1,164 | +50.4 | 0 | c2fa9f3 | `make pnr` (pnr-regs) |
+| tj_regs | 2 clusters of 4 memories | WC | 19,931 | 2,329 | 22% | +507 | +59.5 | 0 | 2f34de6 | `make pnr` (pnr-regs) |
+| tj_regs | 2 clusters of 4 memories | BC | 19,931 | 2,329 | 22% | +1,152 | +49.7 | 0 | 2f34de6 | `make pnr` (pnr-regs) |
