@@ -349,9 +349,6 @@ Weaknesses found by reasoning
   model counts one cycle per shift where a paced load takes two, so the
   check is loose. The model's boot estimate (2,091 cycles) is printed but
   not checked against the measured boot (3,271 cycles at no stages).
-- **Test time-out.** When dv/run.py times out a bench build, it stops the
-  build's driver but not the compiler processes it started, which keep
-  running until they end.
 - **Rules without a test.** Two outcomes of the specification's rule for a
   cluster reset during a run are not reached by any test: a memory that an
   ABORT marks while its cluster's link is down, and a group whose UP_DONE is

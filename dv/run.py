@@ -2,13 +2,16 @@
 """Compile and run the testbenches, run lint and elaboration, and count the results."""
 
 import argparse
+import atexit
 import collections
 import concurrent.futures
+import fnmatch
 import heapq
 import importlib.util
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -52,15 +55,46 @@ def read_list(path):
     return entries
 
 
+# process groups of the jobs now running
+LIVE_GROUPS = set()
+LIVE_LOCK = threading.Lock()
+
+
+def kill_group(pgid):
+    try:
+        os.killpg(pgid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def kill_live_groups():
+    with LIVE_LOCK:
+        for pgid in list(LIVE_GROUPS):
+            kill_group(pgid)
+
+
+# Each job runs in its own process group, so a time-out stops the compilers, simulators and tools
+# under it as well. That also keeps the terminal's Ctrl-C from them, so the driver kills the groups
+# on its way out.
 def run(cmd, log, timeout, cwd=ROOT, env=None):
     start = time.time()
     with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
+        with LIVE_LOCK:
+            LIVE_GROUPS.add(proc.pid)
         try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout, env=env)
-            code = proc.returncode
+            code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            kill_group(proc.pid)
+            proc.wait()
             out.write(f"\nTIMEOUT after {timeout} s\n")
             code = -1
+        except BaseException:
+            kill_group(proc.pid)
+            raise
+        finally:
+            with LIVE_LOCK:
+                LIVE_GROUPS.discard(proc.pid)
     return code, time.time() - start
 
 
@@ -81,7 +115,7 @@ def benches(suite=""):
         yield f"top_{name}", tb_files, "tb_top", extra, read_list(tests_file)
 
 
-def compile_bench(build, name, files, top, extra, threads, coverage=False):
+def compile_bench(build, name, files, top, extra, threads, coverage=False, timeout=BUILD_TIMEOUT):
     mdir = build / name
     mdir.mkdir(parents=True, exist_ok=True)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
@@ -98,12 +132,12 @@ def compile_bench(build, name, files, top, extra, threads, coverage=False):
     pre_secs = 0.0
     if pre.exists():
         (mdir / "pre.args").unlink(missing_ok=True)
-        code, pre_secs = run(["bash", str(pre), str(mdir), str(threads)], mdir / "pre.log", BUILD_TIMEOUT, env=env)
+        code, pre_secs = run(["bash", str(pre), str(mdir), str(threads)], mdir / "pre.log", timeout, env=env)
         if code != 0:
             return name, False, pre_secs
         if (mdir / "pre.args").exists():
             cmd += ["-f", str(mdir / "pre.args")]
-    code, secs = run(cmd, mdir / "compile.log", BUILD_TIMEOUT, env=env)
+    code, secs = run(cmd, mdir / "compile.log", timeout, env=env)
     return name, code == 0 and (mdir / "sim").exists(), secs + pre_secs
 
 
@@ -328,9 +362,9 @@ def coverage_report(build, data_files):
     return results
 
 
-def make_check(target, build):
+def make_check(target, build, timeout=BUILD_TIMEOUT):
     log = build / f"{target}.log"
-    code, secs = run(["make", "--no-print-directory", f"BUILD={build}", target], log, BUILD_TIMEOUT)
+    code, secs = run(["make", "--no-print-directory", f"BUILD={build}", target], log, timeout)
     return target, code == 0, secs, log
 
 
@@ -349,7 +383,10 @@ def main():
     parser.add_argument("--only", default="", help="one test, as bench/test")
     parser.add_argument("--suite", default="", help="run the <config>.<suite>.list lists instead")
     parser.add_argument("--timeout", type=int, default=TEST_TIMEOUT, help="seconds per test")
+    parser.add_argument("--build-timeout", type=int, default=BUILD_TIMEOUT, help="seconds per build or make check")
     args = parser.parse_args()
+    atexit.register(kill_live_groups)
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     known = {entry[0]: " ".join(entry[1:]) for entry in read_list(KNOWN)} if KNOWN.exists() else {}
@@ -368,7 +405,7 @@ def main():
         checks += ["elab-min", "elab-full", "elab-cluster", "elab-collar"]
     if args.formal:
         checks += ["formal"]
-    check_jobs = [pool.submit(PRIORITY_FIRST if target == "formal" else PRIORITY_TEST, make_check, target, build)
+    check_jobs = [pool.submit(PRIORITY_FIRST if target == "formal" else PRIORITY_TEST, make_check, target, build, args.build_timeout)
                   for target in checks]
 
     selected = []
@@ -416,7 +453,7 @@ def main():
     # A build queues its bench's tests and mutants before it returns, so they are known once it is done.
     def build_and_queue(granted, name, files, top, extra, tests):
         covered = (args.coverage or args.coverage_build) and name not in UNCOVERED
-        bench, ok, secs = compile_bench(build, name, files, top, extra, granted, covered)
+        bench, ok, secs = compile_bench(build, name, files, top, extra, granted, covered, args.build_timeout)
         print(f"compile {name}: {'ok' if ok else 'FAILED'} ({secs:.0f} s)", flush=True)
         with lock:
             queue_mutants(name)
