@@ -38,7 +38,9 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/tb/coverage.vlt"]
 UNCOVERED = {"top_fullsize_full"}
 # The full-size bench build (about 25 CPU minutes) sets the length of a run on eight cores. On six
 # or more slots it starts with the proofs and takes up to half the slots for its C++ compile. On
-# fewer it queues like any other build, because there it is not the long pole.
+# fewer it queues like any other build, because there it is not the long pole. Its one test (over
+# 20 minutes on a loaded machine) goes ahead of every other test on any slot count, because queued
+# behind them it would be the last job, with the other slots idle.
 LONG_POLE = {"top_fullsize_full"}
 LONG_POLE_MIN_SLOTS = 6
 TEST_TIMEOUT = 900
@@ -159,7 +161,7 @@ def run_test(build, bench, test, timeout=TEST_TIMEOUT, coverage=False):
 
 
 # JOB SLOTS
-PRIORITY_FIRST, PRIORITY_BUILD, PRIORITY_MUTANT, PRIORITY_TEST = range(4)
+PRIORITY_FIRST, PRIORITY_BUILD, PRIORITY_LONG_TEST, PRIORITY_MUTANT, PRIORITY_TEST = range(5)
 
 
 def done_future(value):
@@ -459,7 +461,8 @@ def main():
             queue_mutants(name)
             for test in tests:
                 if ok:
-                    test_jobs[(name, test[0])] = pool.submit(PRIORITY_TEST, run_test, build, name, test, args.timeout,
+                    priority = PRIORITY_LONG_TEST if name in LONG_POLE else PRIORITY_TEST
+                    test_jobs[(name, test[0])] = pool.submit(priority, run_test, build, name, test, args.timeout,
                                                               covered)
                 else:
                     test_jobs[(name, test[0])] = done_future((f"{name}/{test[0]}", False, 0.0,
