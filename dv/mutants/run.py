@@ -3,6 +3,7 @@
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -75,13 +76,17 @@ def locate(row, lines):
 def run_row(jobs, row, build, coverage=False):
     """Killed only by a failing test: a build error or a wall-clock time-out is no kill."""
     work = build / row["id"]
+    start = time.time()
     if not apply(row, work):
         return row, "line gone"
+    copied = time.time()
     # the same build flags as the run that called us, so the compiler cache serves unchanged modules
     proc = subprocess.run([sys.executable, "dv/run.py", "--build", "build", "--jobs", str(jobs), "--tests",
                            "--only", row["test"], *(["--coverage-build"] if coverage else [])], cwd=work,
                           capture_output=True, text=True)
-    (work / "run.log").write_text(proc.stdout + proc.stderr)
+    # the cost of each row, for the CI time budget
+    took = f"copy {copied - start:.0f} s, build and test {time.time() - copied:.0f} s\n"
+    (work / "run.log").write_text(proc.stdout + proc.stderr + took)
     bench, test = row["test"].split("/", 1)
     if "compile " + bench + ": FAILED" in proc.stdout:
         return row, "does not build"
