@@ -9,7 +9,10 @@ depth 56
 multiclock on
 
 [engines]
-abc bmc3
+sync: abc bmc3
+async: abc bmc3
+# bmc3 slows by about a third per step past step 40 on this task, bitwuzla does not
+dst_async: smtbmc bitwuzla
 
 [script]
 read_verilog -sv -formal fv_free.sv
