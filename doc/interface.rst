@@ -1989,41 +1989,105 @@ Bit       Name          Effect when set
                         full-group-time order
 ========= ============= ======================================================
 
-With the full rule a group is formed in these steps.
+With the full rule a group is formed in these steps, from the estimates of
+`Work estimates`_. The cluster is c, its first pending memory has type t
+with weight w and group time G(t), and n is the number of c's pending
+memories of type t.
 
 1. The scheduler scans every idle cluster with pending memories. A cluster
-   takes part only if the weight of its first pending memory fits in the
-   budget minus the active power, or alone exceeds the budget. Among those,
-   it picks first a cluster whose first pending memory is over the budget
-   (that memory gets SKIPPED and nothing launches), then a critical cluster,
-   then the cluster with the most full-group time left, then the lowest
-   index. A cluster is critical when its full-group time left plus one more
-   group of its first pending memory's type exceeds the remaining work
-   divided by the budget. If no cluster takes part, the scan repeats.
-2. The group size is capped at the cluster's share of the budget. The cap is
-   the largest size k, at least one, with k x weight x remaining work <=
-   budget x cluster work.
-3. The size is then raised to the smallest one that still lets the cluster
-   finish when the remaining work fills the budget, with its other types in
-   full groups (four if no size does).
-4. The group takes the cluster's lowest pending memories of the type of its
-   first pending memory. Their number is the larger of the sizes from steps
-   2 and 3, cut to the number of such memories pending and to what fits in
-   the budget minus the active power.
+   takes part only if w fits in BUDGET minus POWER, or alone exceeds
+   BUDGET. If no cluster takes part, the scan repeats. Among those that do,
+   the first of these keys on which two clusters differ decides:
 
-Remaining work is the weight times time of every pending memory, plus an
-estimate of what the running groups still draw. Group times are estimated per
-type at START from the program. The estimate counts operations times words
-for each selected section, the spare-row pass over the spare rows, the pause
-counts and 32 cycles of overhead. A run forms no group before the estimate
-started by its own START has finished. START restarts an estimate that an
-aborted run left running, and the result of that earlier estimate is never
-used. Every share comparison is a product of
-16-bit mantissas, so a comparison within about 2^-14 of equality can go either
+   - A cluster whose w exceeds BUDGET. That memory gets SKIPPED and nothing
+     launches.
+   - A critical cluster, which is one with (R(c) + G(t)) x BUDGET > E.
+   - The larger R(c).
+   - The lower index.
+
+2. The share cap is the largest k from 2 to 4 with k x w x E <=
+   BUDGET x W(c), or 1 if there is none.
+3. The size raise is the smallest k from 1 to 4 with
+   (ceil(n/k) x G(t) + max(0, R(c) - ceil(n/4) x G(t))) x BUDGET <= E,
+   or 4 if there is none. This is the smallest size that still lets the
+   cluster finish by the time E fills the budget, with its other types in
+   full groups.
+4. The group takes the cluster's lowest pending memories of type t. Their
+   number is the larger of the cap and the raise, cut to n and to the
+   largest k with k x w <= BUDGET - POWER.
+
+A skip takes one memory. Each product comparison is made on 16-bit
+mantissas, so a comparison within about 2^-14 of equality can go either
 way.
 
 With DIAG set a group holds one memory, and a launch waits until no group
 runs and no released power is still pending.
+
+Work estimates
+~~~~~~~~~~~~~~
+
+At START the scheduler estimates a group time G(t) for each of the 16
+types from the program and the type table. Only the sections whose phase
+bit is set in CTRL count. For such a section s, O(s) is the sum of the
+operation counts of its march elements and P(s) is the sum of the cycle
+counts of its pause elements. With N = 2^addr_bits words, M = 2^col_bits
+columns, Rs spare rows and Cs spare columns, the estimate is::
+
+  G(t) = min(2^24 - 1, (O(ARRAY) + O(VERIFY)) x N + S
+                       + P(SPARE) + P(ARRAY) + P(VERIFY) + 32)
+
+where S, the spare operations, is O(SPARE) x N when Cs > 0, plus
+O(SPARE) x Rs x M when Rs > 0. The 32 cycles stand for a group's start,
+drain and result writes. These rules follow from the formula:
+
+- The spare section's operations count once for each spare pass that runs,
+  over N words for the column pass and over Rs x M words for the row pass.
+  A type with no spare rows and no spare columns counts no spare
+  operations.
+- Its pauses count once whenever SPARE is selected, for every type. A type
+  with no spares still counts P(SPARE), although no spare pass runs for it,
+  and a type with both kinds counts it once, although the spare section
+  runs twice.
+- The verify section counts whenever VERIFY is selected, also when a
+  group's verify is skipped. Retry rounds and an early end of the array
+  section are not counted.
+- G(t) is therefore not the test-time bound's T (see `Test time`_), which
+  has no 32-cycle term and counts the spare pauses in each spare pass that
+  runs.
+
+A run forms no group before the estimate started by its own START has
+finished. START restarts an estimate that an aborted run left running, and
+the result of that earlier estimate is never used.
+
+The figures built on G(t) are kept as below. A memory is pending from START
+until it is launched or SKIPPED, and a memory over the budget therefore
+counts until its skip. None of the sums can wrap at 32 clusters of 32
+memories.
+
+====== ===== ================================================================
+Figure Bits  Value
+====== ===== ================================================================
+G(t)   24    Group time of type t, at most 16,777,215 cycles
+W(t)   32    Weight of type t times G(t)
+R(c)   30    Full-group time left in cluster c, the sum over the types of
+             ceil(p/4) x G, with p the number of the cluster's pending
+             memories of that type
+W(c)   38    Work left in cluster c, the sum of W(t) over its pending
+             memories
+D      44    Work the running groups still draw. A launch adds the group's
+             weight times its G. In each cycle that adds no launch D drops
+             by POWER, and it never goes below zero.
+E      44    Remaining work, the sum of W(c) over the clusters plus D
+====== ===== ================================================================
+
+A type whose sum exceeds 2^24 - 1 enters every figure and every comparison
+as 16,777,215 cycles, and its true time is never used. It therefore counts
+as shorter than it is in the critical test, the share cap and the size
+raise. Two clusters whose pending groups all saturate compare R(c) by their
+number of groups, and at equal counts the lower index goes first.
+Saturation changes only which cluster launches next and how many memories
+it takes. The budget check uses weights alone and does not depend on the
+estimate.
 
 Test time
 ~~~~~~~~~
@@ -2729,6 +2793,10 @@ Requests that meet
      - The whole write is refused (PSLVERR, ERR_BUSY), so the ABORT is lost
    * - START and ABORT in one write while idle
      - The run starts, and ABORT has no effect because no run was busy
+   * - START and RELEASE in one write
+     - Both act if the write is accepted. A write whose START is refused
+       (ERR_BUSY, ERR_LINK or ERR_CONFIG) has no effect, so its RELEASE is
+       dropped as well.
    * - START while a chain opened over APB or REGACC is open
      - PSLVERR, ERR_BUSY, nothing starts. The chain stays open.
    * - START whose transfer overlaps the end of a run
@@ -2749,6 +2817,10 @@ Requests that meet
    * - PROGRAM while a chain opened over APB or REGACC is open
      - PSLVERR, ERR_BUSY, nothing starts. The chain stays open, and its
        UPDATE still succeeds (see `Program pass`_).
+   * - CTRL.RELEASE during a boot (builds with fuses)
+     - PSLVERR, ERR_BUSY, no effect. At its end the boot releases every
+       cluster whose last chain check passed, and software writes RELEASE
+       for the others (see `Boot`_).
    * - CTRL.RELEASE during a fuse pass
      - Accepted. repair_done rises if it was low, DN_RELEASE goes to every
        ready cluster, and the pass goes on.
@@ -2784,16 +2856,18 @@ Requests that meet
      - Either verdict (see `Abort`_)
    * - ERROR cleared in the cycle a new error is recorded
      - A new code is kept if ERROR was zero, and is lost to the clear
-       otherwise. Codes of the fuse controller, the loader and the link
-       ports can meet a clear.
+       otherwise. IRQ_STATUS[1] is set in both cases. Codes of the fuse
+       controller, the loader and the link ports can meet a clear.
    * - Several error codes in one cycle
      - One is kept, in the order given in `Error codes`_. IRQ_STATUS[1] is
        set once.
    * - IRQ_STATUS bit cleared in the cycle it is set
      - The bit stays set
    * - Chain UPDATE of a cluster and soft repairs of an earlier run
-     - The update replaces the active register, and every updated spare is
-       committed
+     - The update replaces the whole active register of every collar in the
+       cluster, so a soft repair that the loaded data does not hold is
+       lost. Every spare the update enables is committed, and every other
+       spare loses its committed flag.
    * - Clusters that become idle together
      - Groups are formed one at a time in the order of `Launch policy`_, and
        the budget holds after every launch

@@ -337,13 +337,13 @@ Weaknesses found by reasoning
   of key order, which fails its cluster again before any UPDATE, so no
   top-level test reaches a paused boot load that ends in UPDATE. unit_boot
   paced reaches it with a slow fuse array.
-- **Scheduler estimate.** The specification gives what the per-type time
-  estimate counts, but not its width, the value it saturates at, how a
-  saturated estimate enters the critical test, the share cap and the size
-  raise, or whether the spare pass of a type without spare rows or columns
-  is counted. The model's group time leaves out a spare pass that does not
-  run. pause_max uses a budget that holds every group at once, so the order
-  of groups cannot show in it.
+- **Scheduler estimate.** The specification's Work estimates give the
+  estimate's rules, widths and saturation, but no test in the suite compares
+  the estimates or the launch decisions with them. The top-level tests see
+  them only through test time, and pause_max uses a budget that holds every
+  group at once, so the order of groups cannot show in it. The model's
+  group time, which the test-time bound uses, counts the spare pauses in
+  each spare pass that runs, while the estimate counts them once per type.
 - **Branches not reached.** Three branches of rtl/ are not reached by any
   test and not excluded. By our reading of the RTL, the default arm of
   tj_sched's state case and the return from group sizing to the scan with
