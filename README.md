@@ -231,11 +231,11 @@ flow's reports. A block must stay under 40,000 cells, so:
 
 Cells are the standard cells after routing, tap cells and buffers
 included. The commit column names a commit whose RTL, shell and layout
-settings the block was laid out from. For every block laid out before the
-release but tj_boot and tj_regs, `make pnr-same-<block> OLD=<commit>`
-synthesized the block at that commit and at the release to generic gates,
-with the slang options that `syn/block/config.mk` gives the flow, and the
-two netlists were the same text.
+settings the block was laid out from. tj_boot and tj_regs were laid out
+on the present RTL. For every other block, `make pnr-same-<block>
+OLD=<commit>` synthesized the block at that commit and on the present RTL
+to generic gates, with the slang options that `syn/block/config.mk` gives
+the flow, and the two netlists were the same text.
 
 | Block | Size | Corner | Cells | Area (um^2) | Utilization | Setup WNS (ps) | Hold WNS (ps) | Router DRC | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
