@@ -139,13 +139,11 @@ Checks bounded or outside CI
 - **Acceptance runs.** make accept runs outside CI, 2,000 seeded chips in
   each build. On the present RTL the build without TAP, fuses and
   diagnosis ran all 2,000 chips and every verdict agreed with the model and
-  the solver (1,815 to 1,935 CPU seconds per 250 chips). The fuse build ran
-  the first 1,500 chips (random_chips_0 to _5 of
-  ``small_full.accept.list``, 2,552 to 2,866 CPU seconds per 250): every
-  verdict agreed, and 1,166 passes were programmed, decoded to the model's
-  records and rebooted, with every re-test passing. Its last 500 chips
-  (random_chips_6 and _7) had not finished, so they have not been run on
-  the present RTL.
+  the solver (1,815 to 1,935 CPU seconds per 250 chips). The fuse build
+  ran all 2,000 chips (2,493 to 2,866 CPU seconds per 250): every verdict
+  agreed, and 1,558 passes were programmed, decoded to the model's records
+  and rebooted, with every re-test passing. The last 500 chips of the fuse
+  build ran on a later commit with the same RTL.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
   Both pass on the present RTL. The flow's RAM size check first refused

@@ -165,7 +165,7 @@ Test time is measured with two link stages in each direction.
 | Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,553 to 5,549, 2,561 to 5,557 and 2,569 to 5,565 cycles at 0, 2 and 4 stages, and 2,783 to 5,793 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,271, 3,257 and 3,319 cycles at 0, 2 and 4 stages | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,315 cycles | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
-| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: the first 1,500 chips, 0 disagreements, 1,166 fuse passes programmed, decoded and rebooted with every check passing (the last 500 not finished, see the known issues) | `make accept` |
+| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: all 2,000 chips, 0 disagreements, 1,558 fuse passes programmed, decoded and rebooted with every check passing | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,657 of 4,672), 98.2% of branches (1,966 of 2,003) | `make coverage` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
 | Test plan cover points | every point hit | 151 of 151 | `make coverage` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
 | Formal proofs | every property proved | all 17 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of a6ea297, whose RTL is this version's) |
