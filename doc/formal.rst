@@ -643,7 +643,8 @@ handshake_mixed_sync      bmc   abc bmc3     56    free, sync,  PASS     661 s
                                                    mixed
 handshake_mixed_async     bmc   abc bmc3     56    free, source PASS     579 s
                                                    async, mixed
-handshake_mixed_dst_async bmc   abc bmc3     56    free,        PASS     489 s
+handshake_mixed_dst_async bmc   smtbmc       56    free,        PASS     118 s
+                                bitwuzla
                                                    destination
                                                    async, mixed
 ========================= ===== ============ ===== ============ ======== ======
@@ -651,8 +652,10 @@ handshake_mixed_dst_async bmc   abc bmc3     56    free,        PASS     489 s
 The depth is in global steps. The times are wall-clock seconds on a machine
 with about twice as many runnable jobs as cores, elaboration included, with
 sby started once per task and up to three proofs running at once. Past depth
-56 the tasks grow quickly. In handshake_mixed_dst_async the last two
-frames took 136 of its 489 seconds.
+56 the tasks grow quickly. handshake_mixed_dst_async runs on Bitwuzla,
+because abc bmc3 slows by about a third per step past step 40 on it and
+took 489 s here (817 s in one eight-core CI run). Its time is from one run
+alone on a quiet machine, so it does not compare with the other rows.
 
 The cover task reaches its covers at these steps:
 

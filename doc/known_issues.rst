@@ -210,6 +210,29 @@ Targets missed
   2.4 CPU hours for the two small builds in that run) and the bench builds.
   CI needs to be cut to about a third on two cores. Which tests may leave
   CI, beyond folding the three mix benches into one, is not decided yet.
+  Measurements since then, on one core each:
+
+  - Coverage makes a top-level test about 1.9 times slower (one_cluster
+    42 s against 22 s). A perf profile puts most of the extra time in the
+    counters of the RTL itself (the analyzers and tj_sched_cmp) and in the
+    cover properties, which the coverage rule counts. The counters in
+    testbench, model and checker files are at most about 4%.
+  - Verilation is about 30 CPU seconds of a top-level bench build, and
+    the C++ compile is the rest (top_small 553 CPU seconds).
+  - The full-size bench takes about 1,820 CPU seconds to build, of which
+    1,516 are its C++ (247 MB). Verilator writes the collar and its
+    checker out once per memory, because each copy reads its own memory's
+    interface in the testbench. In a four-collar trial, -fno-dfg together
+    with public_flat_rd on the collar's inputs gave one shared copy. It has
+    not been tried on the full-size bench.
+  - A mutant row on top_small costs about 45 CPU seconds (M04): a
+    verilation of the whole bench, two C++ files rebuilt, the rest from
+    the compiler cache, and a test that stops at its first failure.
+  - The longest proof, handshake_mixed_dst_async, now runs on Bitwuzla
+    (118 s alone, against 817 s with abc bmc3 in an eight-core CI run),
+    and the full-size bench's test is queued ahead of the other tests, so
+    it no longer ends a two-core run alone.
+  - A bench holding the three mixes is written but not built or run yet.
 
 Weaknesses found by reasoning
 -----------------------------
