@@ -173,13 +173,10 @@ netlist-x: $(BUILD)/netlist/ports.txt
 # LAYOUT (outside CI)
 # Each block through the stock flow to routing at both corners, from the same config and SDC as synthesis.
 # The parts of tj_top that do not scale with its size pass 40,000 cells, so the hub is laid out unit by unit.
-PNR_BLOCKS := collar bira cluster sequencer cluster_link cluster_diag cluster_rx rchain pipe diag tap sched_cmp sched_scan
+PNR_BLOCKS := collar bira sequencer cluster_link cluster_diag cluster_rx rchain pipe diag tap sched_cmp sched_scan
 PNR_collar := tj_collar rtl/tj_collar.f "ADDR_BITS 13 WIDTH 144 LATENCY 3 SPARE_ROWS 4 SPARE_COLS 2 COL_BITS 4"
 PNR_bira := tj_bira_syn syn/bira/tj_bira_syn.f ""
-# tj_cluster at two memories, with its four analyzers placed as macros of the tj_bira layout, and its
-# other units also laid out alone
-PNR_cluster := tj_cluster syn/cluster/tj_cluster_macro.f "N_MEMS 2"
-PNR_MACRO_cluster := bira
+# tj_bira routes only up to M5 under its own ring, as a block placed as a macro would
 PNR_AS_MACRO := bira
 # tj_cluster flat at two memories. Its four analyzers and its diagnosis buffer keep it past 40,000 cells
 # at any size, so here they are register stand-ins and are covered by their own layouts.
@@ -214,9 +211,6 @@ pnr-regs: export CORE_UTILIZATION := 20
 # them to 36,060 cells for the whole block.
 pnr-sched: export SYNTH_HIERARCHICAL := 0
 pnr-cluster_flat: export SYNTH_HIERARCHICAL := 0
-# The cluster's grid puts an M5/M6 ring around the core for the analyzer macros, which needs
-# about 1.7 um between core and die against the flow's 1 um.
-pnr-cluster: private export CORE_MARGIN := 2
 # tj_top itself must hold no cell, because it is not laid out as a block. Synthesis with the hierarchy
 # kept at the layout size fails on any cell of its own after processes are mapped.
 $(addprefix top-wiring-,$(BUILDS)): top-wiring-%:
@@ -229,8 +223,7 @@ pnr: $(addprefix top-wiring-,$(BUILDS)) $(addprefix pnr-,$(PNR_BLOCKS))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	TJ_AS_MACRO=$(if $(filter $*,$(PNR_AS_MACRO)),1,0) \
-	  bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$* $(addprefix $(abspath $(BUILD))/pnr/,$(PNR_MACRO_$*))
-pnr-cluster: pnr-bira
+	  bash syn/block/pnr.sh $(PNR_$*) $(abspath $(BUILD))/pnr/$*
 
 # Whether a block's logic is the one laid out at commit OLD, by generic netlists of both trees
 $(addprefix pnr-same-,$(PNR_BLOCKS)): pnr-same-%:

@@ -4,6 +4,9 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/tj_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tj_pkg.sv" -match "*function variable*"
 
+// Width-generic functions live in a parameterized class of the package, which is not a file of its own.
+lint_off -rule DECLFILENAME -file "*rtl/tj_pkg.sv" -match "*CLASS name: 'vec_ops'*"
+
 // The warning is about generated C++ names; the signal is a plain SystemVerilog name.
 lint_off -rule SYMRSVDWORD -file "*rtl/tj_*_if.sv" -match "*abort*"
 

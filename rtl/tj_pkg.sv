@@ -144,6 +144,23 @@ package tj_pkg;
     return length == '0 ? SEG_LEN_W'(1) : length;
   endfunction
 
+  // Width-generic helpers, called as tj_pkg::vec_ops#(N)::name(...)
+  virtual class vec_ops #(
+      parameter int N = MAX_MEMS
+  );
+    // Lowest set bit isolated and then encoded, with no priority chain
+    static function automatic logic [MEM_IDX_W-1:0] first_set(logic [N-1:0] vec);
+      logic [N-1:0] lowest;
+      logic [MEM_IDX_W-1:0] index;
+      lowest = vec & (~vec + 1'b1);
+      index  = '0;
+      for (int m = 0; m < N; m++) begin
+        index = index | (lowest[m] ? MEM_IDX_W'(m) : '0);
+      end
+      return index;
+    endfunction
+  endclass
+
   function automatic logic type_entry_valid(type_entry_t entry);
     logic ok;
     ok = entry.addr_bits >= 4'(MIN_ADDR_BITS) && entry.addr_bits <= 4'(MAX_ADDR_BITS);

@@ -59,18 +59,6 @@ module tj_sched
     ST_ABORT
   } state_e;
 
-  // Lowest set bit isolated and then encoded, with no priority chain
-  function automatic logic [MEM_IDX_W-1:0] first_set(logic [N_MEMS-1:0] vec);
-    logic [N_MEMS-1:0] lowest;
-    logic [MEM_IDX_W-1:0] index;
-    lowest = vec & (~vec + 1'b1);
-    index  = '0;
-    for (int m = 0; m < N_MEMS; m++) begin
-      index = index | (lowest[m] ? MEM_IDX_W'(m) : '0);
-    end
-    return index;
-  endfunction
-
   // LAUNCH INTERFACE ARRAY
   logic        [N_CLUSTERS-1:0]                cl_idle;
   logic        [N_CLUSTERS-1:0]                cl_done;
@@ -301,7 +289,7 @@ module tj_sched
     mark_pulse   = abort_mark;
     mark_verdict = do_skip ? VERDICT_SKIPPED : VERDICT_ABORTED;
     for (int c = 0; c < N_CLUSTERS; c++) begin
-      mark_mem[c] = first_set(pending_q[c]);
+      mark_mem[c] = vec_ops#(N_MEMS)::first_set(pending_q[c]);
       if (best_cluster == CL_IDX_W'(c)) begin
         launch_pulse[c] = do_launch;
         if (do_skip) begin

@@ -63,18 +63,6 @@ module tj_sched_form
 
   localparam logic [MAX_CLUSTERS-1:0][MAX_MEMS-1:0][TYPE_W-1:0] TYPE_GRID = TYPE_MAP;
 
-  // Lowest set bit isolated and then encoded, with no priority chain
-  function automatic logic [MEM_IDX_W-1:0] first_set(logic [N_MEMS-1:0] vec);
-    logic [N_MEMS-1:0] lowest;
-    logic [MEM_IDX_W-1:0] index;
-    lowest = vec & (~vec + 1'b1);
-    index  = '0;
-    for (int m = 0; m < N_MEMS; m++) begin
-      index = index | (lowest[m] ? MEM_IDX_W'(m) : '0);
-    end
-    return index;
-  endfunction
-
   function automatic logic [COUNT_W-1:0] count_ones(logic [N_MEMS-1:0] vec);
     logic [COUNT_W-1:0] count;
     count = '0;
@@ -181,8 +169,8 @@ module tj_sched_form
 
       if (count_i) begin
         count_q       <= count_ones(same_q);
-        member_q[0]   <= first_set(same_q);
-        member_q[1]   <= first_set(same_q & ~(N_MEMS'(1) << first_set(same_q)));
+        member_q[0]   <= vec_ops#(N_MEMS)::first_set(same_q);
+        member_q[1]   <= vec_ops#(N_MEMS)::first_set(same_q & ~(N_MEMS'(1) << vec_ops#(N_MEMS)::first_set(same_q)));
         form_gwork3_q <= (E_W + 2)'(form_gwork_q) + ((E_W + 2)'(form_gwork_q) << 1);
         for (int k = 0; k < LANES; k++) begin
           weight_times_q[k] <= GROUP_W'(form_weight_q) * GROUP_W'(k + 1);
@@ -195,7 +183,7 @@ module tj_sched_form
         quot_q[2]   <= groups_of_three(count_q);
         quot_q[3]   <= full_groups;
         own_time_q  <= R_W'(form_gtime_q) * R_W'(full_groups);
-        member_q[2] <= first_set(same_q & ~(N_MEMS'(1) << member_q[0]) & ~(N_MEMS'(1) << member_q[1]));
+        member_q[2] <= vec_ops#(N_MEMS)::first_set(same_q & ~(N_MEMS'(1) << member_q[0]) & ~(N_MEMS'(1) << member_q[1]));
         fit_size_q  <= '0;
         for (int k = 0; k < LANES; k++) begin
           if (POWER_W'(weight_times_q[k]) <= budget_i - active_i) begin
@@ -206,7 +194,7 @@ module tj_sched_form
 
       if (other_i) begin
         other_time_q <= best_full_q > own_time_q ? best_full_q - own_time_q : '0;
-        member_q[3] <= first_set(
+        member_q[3] <= vec_ops#(N_MEMS)::first_set(
             same_q & ~(N_MEMS'(1) << member_q[0]) & ~(N_MEMS'(1) << member_q[1]) & ~(N_MEMS'(1) << member_q[2])
         );
       end

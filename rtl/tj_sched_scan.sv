@@ -50,17 +50,6 @@ module tj_sched_scan
 
   localparam logic [MAX_CLUSTERS-1:0][MAX_MEMS-1:0][TYPE_W-1:0] TYPE_GRID = TYPE_MAP;
 
-  function automatic logic [MEM_IDX_W-1:0] first_set(logic [N_MEMS-1:0] vec);
-    logic [N_MEMS-1:0] lowest;
-    logic [MEM_IDX_W-1:0] index;
-    lowest = vec & (~vec + 1'b1);
-    index  = '0;
-    for (int m = 0; m < N_MEMS; m++) begin
-      index = index | (lowest[m] ? MEM_IDX_W'(m) : '0);
-    end
-    return index;
-  endfunction
-
   logic                      issue_q;
   logic      [   CL_IDX_W:0] index_q;
   logic      [          3:0] wait_q;
@@ -159,7 +148,7 @@ module tj_sched_scan
 
       s2_valid_q <= s1_valid_q;
       s2_cluster_q <= s1_cluster_q;
-      s2_first_q <= first_set(s1_pending_q);
+      s2_first_q <= vec_ops#(N_MEMS)::first_set(s1_pending_q);
 
       s3_valid_q <= s2_valid_q;
       s3_tag_q <= '0;

@@ -28,14 +28,6 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export MACRO_PLACE_HALO = 2 2
 # the fakeram macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
-# A block laid out earlier is placed as a macro through its abstract, a LEF
-# and one Liberty view per corner in TJ_MACRO_DIR.
-ifneq ($(TJ_MACRO),)
-export ADDITIONAL_LEFS += $(TJ_MACRO_DIR)/$(TJ_MACRO).lef
-export ADDITIONAL_LIBS += $(TJ_MACRO_DIR)/$(TJ_MACRO)_WC.lib
-export ADDITIONAL_GDS += $(TJ_MACRO_DIR)/6_final.gds
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-endif
 # A block that will be placed as a macro routes only up to M5 inside its own
 # M4/M5 ring, so the parent can run its M6 straps over it and connect there.
 ifeq ($(TJ_AS_MACRO),1)

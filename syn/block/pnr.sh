@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: pnr.sh BLOCK FILE_LIST 'PARAM VALUE ...' WORK_DIR [MACRO_WORK_DIR]
+# Usage: pnr.sh BLOCK FILE_LIST 'PARAM VALUE ...' WORK_DIR
 set -euo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -8,17 +8,6 @@ files=$2
 params=$3
 work=$(mkdir -p "$4" && cd "$4" && pwd)
 export TMPDIR=/tmp TJ_BLOCK=$block TJ_FILES=$files TJ_PARAMS=$params
-
-# a block laid out earlier, placed here as a macro from its abstract
-if [ -n "${5:-}" ]; then
-  macro_results=$(echo "$5"/results/asap7/*/base)
-  export TJ_MACRO_DIR=$macro_results
-  TJ_MACRO=$(basename "$(dirname "$macro_results")")
-  export TJ_MACRO
-  for corner in WC BC; do
-    [ -f "$TJ_MACRO_DIR/${TJ_MACRO}_$corner.lib" ] || { echo "pnr $block: no $corner abstract of $TJ_MACRO in $5"; exit 1; }
-  done
-fi
 
 # the stock flow from synthesis to the final reports and the abstract, with its log kept beside the results
 start=$(date +%s)

@@ -44,8 +44,6 @@ module tj_bira
 
   lane_in_t                 lane_in;
   lane_out_t                lane_out;
-  logic      [OUT_BITS-1:0] fold;
-  logic      [OUT_BITS-1:0] fold_q;
 
   assign lane_in.load = lane.load;
   assign lane_in.load_verify = lane.load_verify;
@@ -59,22 +57,16 @@ module tj_bira
   assign lane_in.finish = lane.finish;
 
   // FOLD REGISTER
-  always_comb begin
-    fold = '0;
-    for (int i = 0; i < IN_BITS; i++) begin
-      fold[i%OUT_BITS] ^= lane_in[i];
-    end
-  end
+  tj_fold #(
+      .IN_BITS (IN_BITS),
+      .OUT_BITS(OUT_BITS)
+  ) u_fold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in_i (lane_in),
+      .out_o(lane_out)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fold_q <= '0;
-    end else begin
-      fold_q <= {fold_q[OUT_BITS-2:0], fold_q[OUT_BITS-1]} ^ fold;
-    end
-  end
-
-  assign lane_out = fold_q;
   assign lane.all_failed = lane_out.all_failed;
   assign lane.result_valid = lane_out.result_valid;
   assign lane.repairable = lane_out.repairable;

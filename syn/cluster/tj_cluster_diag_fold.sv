@@ -45,8 +45,6 @@ module tj_cluster_diag
 
   diag_in_t                 diag_in;
   diag_out_t                diag_out;
-  logic      [OUT_BITS-1:0] fold;
-  logic      [OUT_BITS-1:0] fold_q;
 
   assign diag_in.flush = flush_i;
   assign diag_in.push = push_i;
@@ -57,22 +55,16 @@ module tj_cluster_diag
   assign diag_in.latency = latency_i;
 
   // FOLD REGISTER
-  always_comb begin
-    fold = '0;
-    for (int i = 0; i < IN_BITS; i++) begin
-      fold[i%OUT_BITS] ^= diag_in[i];
-    end
-  end
+  tj_fold #(
+      .IN_BITS (IN_BITS),
+      .OUT_BITS(OUT_BITS)
+  ) u_fold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in_i (diag_in),
+      .out_o(diag_out)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fold_q <= '0;
-    end else begin
-      fold_q <= {fold_q[OUT_BITS-2:0], fold_q[OUT_BITS-1]} ^ fold;
-    end
-  end
-
-  assign diag_out = fold_q;
   assign head_o   = diag_out.head;
   assign empty_o  = diag_out.empty;
   assign hold_o   = diag_out.hold;

@@ -10,5 +10,6 @@ rtl/tj_cluster_rx.sv
 rtl/tj_cluster_up.sv
 rtl/tj_cluster_link.sv
 rtl/tj_cluster.sv
+syn/cluster/tj_fold.sv
 syn/cluster/tj_bira_fold.sv
 syn/cluster/tj_cluster_diag_fold.sv
