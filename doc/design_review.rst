@@ -8,9 +8,10 @@ could show. A second review of the revised plan added five more cases
 (SR-1 to SR-5). Every finding below has its failing case, its severity, what
 we changed or why we did not, and the test or run that covers it.
 
-Test names are those of the test lists in dv/tests/cases, and unit_ names
-are the unit testbenches. Whether each test currently passes is kept in the
-known-issues list, not here.
+Test names are those of the test lists in dv/tests/cases. A name such as
+unit_boot is a unit testbench, followed by its cases, and proofs are named
+as make formal reports them (chain_prove). Whether each test currently
+passes is kept in the known-issues list, not here.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +44,7 @@ known-issues list, not here.
        row, and a fail under a committed column only by a higher column.
        The spare test does not judge committed spares, and the solver takes
        them as fixed.
-     - dr2_committed, tb_bira, tb_solver
+     - dr2_committed, unit_bira committed, unit_solver
    * - DR-3
      - Bit 9 fails in rows 10, 20 and 30, and both spare columns fail only
        when mapped onto bit 9. One retry takes column 1 after column 0, fails
@@ -65,7 +66,7 @@ known-issues list, not here.
        CRC complement and reports an error. Configuration is locked during
        fuse operations (DR-5).
      - fuse_chain_mismatch (nothing blown), fuse_chain_late (CRC
-       complement, ERR_CHAIN) and fuse_chain_length
+       complement, ERR_CHAIN) and the six fuse_chain_length_* tests
    * - DR-5
      - Budget 100, groups of types A (40) and B (50) running, active power
        90. Firmware raises A's weight to 60 mid-run. Active power reads 110,
@@ -85,8 +86,10 @@ known-issues list, not here.
      - high
      - The lane mux output is registered in tj_cluster, inside the fixed
        response latency, so stage 1 starts from a flop.
-     - make synth-bira times tj_bira alone at 400 MHz, and make synth times
-       tj_cluster with its lane register (see the README).
+     - make synth-bira times tj_bira alone at 400 MHz, and make pnr lays
+       out tj_bira (pnr-bira) and the cluster's own logic with its lane
+       register at two memories (pnr-cluster_flat) at both corners. The
+       32-to-1 lane mux is timed at 32 memories only by make synth-cluster.
    * - DR-7
      - Budget 100, four memories of weight 20 in cluster 0 and four of weight
        30 in cluster 1, equal group time T. First-come forming takes 3T
@@ -104,7 +107,10 @@ known-issues list, not here.
        about 20 GB and over two hours.
      - medium
      - Layout runs unit by unit from one config and SDC.
-     - make pnr per unit, not run yet
+     - make pnr, one layout per block as listed in the README's layout
+       table, and top-wiring-min and top-wiring-full, which check that
+       tj_top holds no cell. pnr-cluster, with the analyzers as macros, has
+       not completed (see the known issues).
    * - DR-9
      - With diagnosis on, early exit ends the array phase of an unrepairable
        memory, so the log misses later fails.
@@ -117,14 +123,14 @@ known-issues list, not here.
      - low
      - Collars hold func_busy_o from reset until repair_done.
      - dr10_busy in the build without fuses, boot_chain_broken and
-       boot_accept in the build with fuses
+       boot_accept_s0 and boot_accept_s4 in the build with fuses
    * - SR-1
      - A committed spare goes bad at a later pass. Unless a new spare can
        take over its cells, the memory is lost although spares remain.
      - high
      - Fixed by the cell supply priority (the highest-index enabled spare
        supplies the cell) and the analyzer's replacement rows and columns.
-     - dr2_committed, tb_bira, tb_solver
+     - dr2_committed, unit_bira committed, unit_solver
    * - SR-2
      - A clk reset while a TAP register write is in flight. The TCK side
        still holds its request, and after reset the write would be replayed
@@ -133,8 +139,9 @@ known-issues list, not here.
      - Rule settled. After a clk reset the clk side raises a reset flag and
        accepts no TAP request until the TCK side has dropped its request and
        acknowledged the flag.
-     - tap_clk_reset (a clk reset with a REGACC write in flight, with tck
-       running and stopped), unit_tap/clk_reset, unit_tap/trst
+     - tap_clk_reset_s0 and tap_clk_reset_s4 (a clk reset with a REGACC
+       write in flight, with tck running and stopped), unit_tap clk_reset
+       and trst
    * - SR-3
      - Collars sit far from tj_top in the floorplan. The command bus,
        response buses and chain are registered only at their ends, so those
@@ -144,7 +151,9 @@ known-issues list, not here.
        among its memories, the wide buses stay local, and the hub reaches
        each cluster over a narrow link with 0 to 4 register stages per
        direction (see the review of the split below).
-     - every top-level test at 0 and 4 stages, test_time at 2
+     - the top-level tests at no stages and their _s4 variants at four
+       (one_cluster_s4, random_chips_s4, link_resets_s4 and the others),
+       and test_time at two stages on MIX_A, MIX_B and MIX_C
    * - SR-4
      - A memory fails verify, or runs out of retry rounds, with new spares
        still in its active register. A later fuse pass captures them and
@@ -205,8 +214,8 @@ sound. The cases below were fixed in the plan before the RTL was written.
        is not ready is refused with ERR_LINK, never left waiting. The
        protocol is model-checked (make model).
      - link_resets, link_double_hub_reset, link_chain_reset,
-       link_cut_launch, link_faults, boot_reset, reset_midrun, each at 0
-       and 4 stages
+       link_cut_launch, link_faults and reset_midrun, each with its _s4
+       variant at four stages, and boot_reset_s0 and boot_reset_s4
    * - LR-2
      - A chain of 224 bits plus the 16-bit marker is not a multiple of the
        32-bit APB shift, so software cannot make the marker leave at the
@@ -222,7 +231,9 @@ sound. The cases below were fixed in the plan before the RTL was written.
      - medium
      - A collar with no spares has a one-bit pad segment, so every collar's
        chain output is a flop.
-     - make lint-collar at a no-spare geometry, link_chain_pad
+     - make lint-collar at a no-spare geometry, link_chain_pad, and the
+       chain proof's prove task (chain_prove), whose chain holds a pad
+       segment
    * - LR-4
      - At boot cluster 5 fails its marker check and is not updated, yet
        repair-done releases its collars to mission traffic on unrepaired
@@ -230,7 +241,7 @@ sound. The cases below were fixed in the plan before the RTL was written.
      - low
      - Repair-done reaches only the clusters whose update passed. The
        others stay busy until software writes CTRL.RELEASE.
-     - boot_chain_broken, boot_chain_length
+     - boot_chain_broken and the six boot_chain_length_* tests
 
 
 Review of the chain length check, the link answer bound and the crossing recovery
@@ -293,7 +304,10 @@ RTL.
      - low
      - The data is right. The case is in the known-issues list with the
        fix (a three-cycle watch).
-     - not covered in simulation, which has no late bits
+     - handshake_mixed_sync, handshake_mixed_async and
+       handshake_mixed_dst_async hold a_deliver_data with late bits to
+       depth 56. The LOST bound itself is not covered, because simulation
+       has no late bits.
    * - CR-4
      - The crossing text gave three round trips (about 12 tck cycles) in one
        section and six steps (at most 39) in another, and its per-step
@@ -309,7 +323,9 @@ RTL.
        error.
      - specification
      - The Integration section now says which mismatches are seen.
-     - not applicable
+     - chain_mismatch and the six chain_length_* tests for the mismatches
+       that are seen. A mismatch of equal length cannot be seen and stays
+       in the known-issues list.
 
 
 Review of the abort time-out and the paced chain load
@@ -370,7 +386,11 @@ reset during shifting followed by a reboot. The faults are below.
      - specification
      - Both places now say that an answer already owed shortens the
        wait by the cycles it has been owed.
-     - not covered. link_timeout reads RESULT with no aborted group owed.
+     - abort_held_bound and abort_in_reset check that an owed UP_DONE
+       times out with DN_SYNC LINK_TIMEOUT + 1 cycles after DN_ABORT, and
+       link_timeout that a RESULT read with nothing owed is refused after
+       LINK_TIMEOUT + 6 wait states. No test reads RESULT while an answer
+       is already owed.
    * - AR-3
      - Cluster reset alone says that a group launched to a cluster held in
        reset waits until the reset ends or until a RESULT read or a chain
@@ -379,7 +399,8 @@ reset during shifting followed by a reboot. The faults are below.
        wait.
      - specification
      - The sentence now names the RESULT read only.
-     - not applicable
+     - meet_reset_launch (a RESULT read ends the wait of a group launched
+       to a cluster held in reset)
    * - AR-4
      - 1,024 memories of 66-bit segments, one type, a fuse array answering
        in four cycles and 150 records in four passes, of which 60 name
