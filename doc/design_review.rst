@@ -5,7 +5,7 @@ The plan was reviewed before any design work by engineers who had no part in
 it and saw only the requirements and the plan. They worked concrete cases
 through it step by step, recomputed its budgets and reported only faults they
 could show. A second review of the revised plan added five more cases
-(SR-1 to SR-5). Every finding below has its failing case, its severity, what
+(RV-1 to RV-5). Every finding below has its failing case, its severity, what
 we changed or why we did not, and the test or run that covers it.
 
 Test names are those of the test lists in dv/tests/cases. A name such as
@@ -124,14 +124,14 @@ passes is kept in the known-issues list, not here.
      - Collars hold func_busy_o from reset until repair_done.
      - dr10_busy in the build without fuses, boot_chain_broken and
        boot_accept_s0 and boot_accept_s4 in the build with fuses
-   * - SR-1
+   * - RV-1
      - A committed spare goes bad at a later pass. Unless a new spare can
        take over its cells, the memory is lost although spares remain.
      - high
      - Fixed by the cell supply priority (the highest-index enabled spare
        supplies the cell) and the analyzer's replacement rows and columns.
      - dr2_committed, unit_bira committed, unit_solver
-   * - SR-2
+   * - RV-2
      - A clk reset while a TAP register write is in flight. The TCK side
        still holds its request, and after reset the write would be replayed
        into the freshly reset registers.
@@ -142,7 +142,7 @@ passes is kept in the known-issues list, not here.
      - tap_clk_reset_s0 and tap_clk_reset_s4 (a clk reset with a REGACC
        write in flight, with tck running and stopped), unit_tap clk_reset
        and trst
-   * - SR-3
+   * - RV-3
      - Collars sit far from tj_top in the floorplan. The command bus,
        response buses and chain are registered only at their ends, so those
        wires must cross the die in one 2.5 ns cycle.
@@ -154,7 +154,7 @@ passes is kept in the known-issues list, not here.
      - the top-level tests at no stages and their _s4 variants at four
        (one_cluster_s4, random_chips_s4, link_resets_s4 and the others),
        and test_time at two stages on MIX_A, MIX_B and MIX_C
-   * - SR-4
+   * - RV-4
      - A memory fails verify, or runs out of retry rounds, with new spares
        still in its active register. A later fuse pass captures them and
        records a repair that was never verified.
@@ -168,7 +168,7 @@ passes is kept in the known-issues list, not here.
        abort_phases (no new spare left after an abort), and wafer_sort and
        random_chips in the build with fuses, where the fuse image is
        compared with the model's records.
-   * - SR-5
+   * - RV-5
      - A fuse bit of a pass header is refused. The records behind it are
        still blown, and the header count that later passes depend on may be
        wrong.
