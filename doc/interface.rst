@@ -3025,18 +3025,21 @@ reached the clk domain, it is reported as cut off (DONE, ERROR and LOST set)
 at that edge. An access started on that edge or later waits and is performed
 once, after the recovery.
 
-An access in flight reads as finished only if its answer reached the tck
-side before the first clk edge of the reset. Otherwise it is reported as cut
-off, also when the register port had already acknowledged it and a write had
-been made. The answer enters the response crossing on the clk edge after the
-one that samples the acknowledge, and it reaches the tck side on the third
-rising edge of tck after that, or on the fourth when a synchronizer settles
-late. BUSY stays set for two more tck cycles while the tck side watches for a
-clk reset, and a reset seen in that time also cuts the access off. Counted
-from the clk edge that samples the acknowledge, a reset whose first clk edge
-comes before the third rising edge of tck always cuts the access off, and one
-that comes after the seventh never does. Between the two, either outcome can
-be reported.
+An access in flight reads as finished only if the tck side took its answer
+before the first clk edge of the reset. Otherwise it is reported as cut off,
+also when the register port had already acknowledged it and a write had been
+made. The answer enters the response crossing on the clk edge after the one
+that samples the acknowledge. It reaches the tck side on the third rising
+edge of tck after that, or on the fourth when a synchronizer settles late,
+and the tck side takes it on the next rising edge. BUSY then stays set for
+three more tck cycles while the tck side watches for a clk reset, because a
+reset that began just before the answer was taken can take that long to be
+seen when a synchronizer settles late. A reset seen in that time also cuts
+the access off. Counted from the clk edge that samples the acknowledge, a
+reset whose first clk edge comes before the fourth rising edge of tck always
+cuts the access off. With clk at least as fast as tck, one that comes after
+the seventh never does. Between the two, either outcome can be reported.
+These bounds already allow for a synchronizer that settles late.
 
 A REGACC access and an APB access to one register have the outcome of their
 order of service (see `Requests that meet`_).
@@ -3162,10 +3165,10 @@ rounds. After a reset of both sides the reset values of the mirror flop
 (0) and of the synchronized step bit (1) usually answer the first steps at
 once, so recovery is shorter.
 
-A late-settling bit can also delay what one side sees by a cycle. Each bound
-of the TAP that counts tck or clk edges (the third tck edge on which the tck
-side learns of a clk reset, and the arrival of a REGACC answer) can then be
-one edge later.
+A late-settling bit can also delay what one side sees by a cycle. The third
+tck edge on which the tck side learns of a clk reset can then be the fourth.
+The bounds of a REGACC access against a clk reset are stated with this delay
+included.
 
 
 Fuse store and boot

@@ -46,7 +46,7 @@ Unit and model tests
        resets during a write. Back-to-back NETWORK scans with no Run-Test/Idle cycle between them,
        where a cluster written with its own mask stays fresh and one given a new mask is stale at
        the next capture and fresh once a copy shows it. A REGACC read cut by a clk reset 1 to 81
-       clk cycles after its acknowledge, LOST before the third tck edge and finished after the
+       clk cycles after its acknowledge, LOST before the fourth tck edge and finished after the
        seventh.
 
 Loader unit tests

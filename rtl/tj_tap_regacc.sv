@@ -28,7 +28,7 @@ module tj_tap_regacc
   localparam int DATA_LSB = ADDR_LSB + APB_ADDR_W;
 
   localparam int TAG_W = 2;
-  localparam logic [1:0] CONFIRM_LAST = 2'd1;  // report on the second edge after the answer
+  localparam logic [1:0] CONFIRM_LAST = 2'd2;  // report on the third edge after the answer
   localparam int REQ_W = TAG_W + 1 + APB_ADDR_W + APB_DATA_W;
   localparam int ANSWER_W = TAG_W + 1 + APB_DATA_W;
 
@@ -129,15 +129,16 @@ module tj_tap_regacc
   assign resp_match = resp_dst_valid && outstanding_q && resp_dst_data.tag == tag_q;
 
   // A clk reset reaches this side as the crossing's peer reset flag, at the
-  // latest on the third tck edge after it. An access still staged then was started
-  // before the reset, so it is reported lost rather than made afterwards.
+  // latest on the fourth tck edge after it when a synchronizer bit settles late.
+  // An access still staged then was started before the reset, so it is reported
+  // lost rather than made afterwards.
   assign clk_reset_new = req_src_peer_rst && !clk_reset_q;
 
-  // An answer can come out of the response synchronizer after a clk reset has
-  // begun, and the reset flag can take two more edges to get through. The
-  // answer is therefore held for two tck edges, and a flag seen before then
-  // reports the access lost, so a finished report always means no clk reset
-  // came before the answer arrived.
+  // An answer can be taken after a clk reset has begun, and the reset flag
+  // can take three more edges to get through when one of its synchronizer bits
+  // settles late. The answer is therefore held for three tck edges, and a flag
+  // seen by then reports the access lost, so a finished report always means no
+  // clk reset began before the answer was taken.
   assign cut_off = outstanding_q && (req_src_peer_rst || req_src_drop);
 
   always_ff @(posedge tck or negedge trst_n) begin

@@ -99,6 +99,43 @@ module tj_tap_regacc_chk
   assert property (@(posedge tck) disable iff (tck_off) $rose(done_q) && !lost_q |-> answer_resets_q == start_resets_q)
   else $error("tj_tap_regacc_chk: access reported finished although a clk reset began before its answer arrived");
 
+  // LOST BEFORE THE FOURTH TCK EDGE
+  // Counted from the clk edge that samples the acknowledge. A clk reset that
+  // begins before the fourth rising tck edge after it comes before any answer
+  // can be taken, so the access must read lost.
+  // verilator lint_off PROCASSINIT
+  logic       ack_toggle_q = 1'b0;
+  logic [3:0] ack_resets_q = '0;
+  logic       ack_seen_q = 1'b0;
+  logic       start_ack_q = 1'b0;
+  logic [2:0] ack_edges_q = '1;
+  logic [3:0] fourth_resets_q = '0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (rst_n && req && ack) begin
+      ack_toggle_q <= !ack_toggle_q;
+      ack_resets_q <= clk_resets_q;
+    end
+  end
+
+  always @(posedge tck) begin
+    if (start) start_ack_q <= ack_toggle_q;
+    if (ack_seen_q != ack_toggle_q) begin
+      ack_seen_q  <= ack_toggle_q;
+      ack_edges_q <= 3'd1;
+    end else if (ack_edges_q != '1) begin
+      ack_edges_q <= ack_edges_q + 3'd1;
+    end
+    if (ack_seen_q == ack_toggle_q && ack_edges_q == 3'd3) fourth_resets_q <= clk_resets_q;
+  end
+
+  a_lost_before_fourth :
+  assert property (@(posedge tck) disable iff (tck_off) $rose(
+      done_q
+  ) && !lost_q && ack_seen_q != start_ack_q |-> fourth_resets_q == ack_resets_q)
+  else $error("tj_tap_regacc_chk: access reported finished after a clk reset that began before the fourth tck edge");
+
   // TCK SIDE FLAGS
   a_one_phase :
   assert property (@(posedge tck) disable iff (tck_off) !(staged_q && outstanding_q))

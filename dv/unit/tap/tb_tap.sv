@@ -773,7 +773,7 @@ module tb_tap;
 
   // A read whose register port has answered is cut by a clk reset placed
   // 0 to 80 clk cycles after the acknowledge. A reset whose first edge comes
-  // before the third rising tck edge after the acknowledge must give LOST, one
+  // before the fourth rising tck edge after the acknowledge must give LOST, one
   // after the seventh the finished read. The bound checker judges every case
   // against the tck edge that took the answer.
   task automatic test_regacc_cut();
@@ -785,7 +785,7 @@ module tb_tap;
       bit [31:0] value = $urandom;
       realtime ack_at;
       realtime reset_at;
-      realtime third;
+      realtime fourth;
       realtime seventh;
       string what;
       jtag.regacc_access(1'b1, RESP_RW_BASE + 16'h8, value, result);
@@ -806,11 +806,11 @@ module tb_tap;
           rst_n = 1'b1;
         end
       join
-      tck_rise_after(ack_at, 3, third);
+      tck_rise_after(ack_at, 4, fourth);
       tck_rise_after(ack_at, 7, seventh);
       jtag.regacc_wait(result);
       what = $sformatf("read cut %0d clk cycles after its ack", offset + 1);
-      if (reset_at < third) begin
+      if (reset_at < fourth) begin
         expect_result(result, 1'b1, 1'b1, 32'h0, what);
       end else if (reset_at > seventh) begin
         expect_result(result, 1'b0, 1'b0, value, what);
