@@ -733,3 +733,105 @@ Not proved
   source is reset, because the request is already in the synchronizer. That
   word was handed over before the reset, and the specification lets it
   complete.
+
+
+TAP register access
+-------------------
+
+Instance
+~~~~~~~~
+
+The harness (``fv_tap_regacc``) runs tj_tap_regacc with its two crossings
+and the synchronizer model of the mixed handshake tasks (``fv_sync2_skew``),
+on a global step with free clocks. It checks the answer window of the tck
+side against a clk reset, which the handshake harness cannot see.
+
+A trace starts with both sides idle and both crossings recovered, as they
+are long after a reset. From reset the first word of a crossing arrives at
+step 38 (see the handshake covers), which would leave little depth for an
+access. The start state has every
+recovering bit low, every step count at six, every step bit, request,
+acknowledge and presented word low, and every synchronizer settled on the
+bits it samples. The mirror flops are free. The tck side and the clk side of
+tj_tap_regacc start idle, and the report fields are free.
+
+The shift register is a cut point, so at every Update-DR the solver picks any
+GO bit, address and data. That is more than a tester can shift, and it lets
+one trace hold several accesses. TRST and Test-Logic-Reset are not used.
+
+Assumptions
+~~~~~~~~~~~
+
+- REGACC is the instruction. Capture-DR, Shift-DR and Update-DR never come
+  together, and an Update-DR follows a Capture-DR since the previous one.
+- The register port acknowledges only a request, and error comes only with
+  the acknowledge. The acknowledge may come after any number of cycles.
+- rst_n is free from the first step on. Both clocks may stop or run at any
+  ratio.
+
+Properties
+~~~~~~~~~~
+
+Clk resets are counted from their first clk edge, and the harness reads the
+count on tck edges, so a reset counts as before a tck edge only if its first
+edge comes at an earlier step.
+
+======================= ======================================================
+Property                Rule
+======================= ======================================================
+a_finished_after_answer an access that reads as finished had no clk reset
+                        between its start and the tck edge that took its answer
+a_lost_before_fourth    an access that reads as finished had no clk reset
+                        between the clk edge that sampled its acknowledge and
+                        the fourth rising tck edge after it
+======================= ======================================================
+
+The first is the rule of the REGACC section, and the second the bound
+stated there. Both run in simulation as well, as a_finished_before_clk_reset
+and a_lost_before_fourth of tj_tap_regacc_chk, in every test that has the
+TAP.
+
+Covers show an access finished, an access cut off by a reset that began
+after its answer was taken, and an access finished although a reset began
+before the fifth rising tck edge after its acknowledge. The last shows that
+the bound cannot move one edge later.
+
+Results
+~~~~~~~
+
+================ ===== ============== ===== ======== ======
+Task             Mode  Engine         Depth Status   Time
+================ ===== ============== ===== ======== ======
+tap_regacc_prove bmc   smtbmc         56    PASS     66 s
+                       bitwuzla
+tap_regacc_cover cover smtbmc         40    PASS     27 s
+                       bitwuzla
+================ ===== ============== ===== ======== ======
+
+The depth is in global steps from the idle start. The times are wall-clock
+seconds with one other proof running. The covers are reached at step 19
+(cut off after the answer was taken) and step 27 (finished, and finished
+with a reset before the fifth edge), so the depth holds about twice the
+shortest access with a reset in its window.
+
+With the window of two tck edges that the tck side had before, the proof
+fails on both properties at step 25 (18 s). In that trace the clk reset
+begins one step before the tck edge that takes the answer. The acknowledge
+of the request crossing falls on the clk edge on which its recovering bit
+rises, and the model samples the recovering bit late, so the tck side would
+act on the reset on the fourth tck edge, one edge after the window. With
+a_finished_after_answer left out, the same change fails on
+a_lost_before_fourth alone at step 25. A cut-off that ignores the reset flag
+and acts only on a dropped request fails on both at step 27. The bound that
+the specification gave with the old window, always cut off before the third
+tck edge after the acknowledge, held on it to depth 56 (60 s), so the old window
+broke only the rule on the edge that takes the answer.
+
+Not proved
+~~~~~~~~~~
+
+- Traces past 56 steps, and accesses that begin during a recovery or after a
+  TRST or a Test-Logic-Reset.
+- The bound that a reset after the seventh rising tck edge never cuts the
+  access off. It needs clk at least as fast as tck, and the tap unit bench
+  checks it at 400 MHz clk and 50 MHz tck.

@@ -31,8 +31,16 @@ Checks bounded or outside CI
   the progress bounds (a recovery step within 6 rounds, notice within 3,
   ready again within 8), are proved only by handshake_progress, with fair
   clocks to depth 32, which reaches the first recovery steps and no
-  delivery. Otherwise tj_handshake_chk checks them in simulation. The
-  induction helpers name internal signals of tj_bira and tj_sched, so a
+  delivery. Otherwise tj_handshake_chk checks them in simulation.
+
+  The REGACC rules against a clk reset (finished only if the answer was
+  taken before the reset, and always cut off before the fourth tck edge
+  after the acknowledge) are proved with the same synchronizer model to
+  depth 56, from a start with both crossings idle and recovered. Accesses
+  during a recovery or after a TAP reset, and the bound past the seventh
+  edge, are checked in simulation only.
+
+  The induction helpers name internal signals of tj_bira and tj_sched, so a
   restructure of either must update them.
 - **Coverage counting.** make coverage runs in CI and counts each RTL line
   and branch once, summed over every instance and parameter variant. In
@@ -257,14 +265,6 @@ Weaknesses found by reasoning
 - **Stuck bits inside a segment.** The chain proof places stuck wires only
   at the ends of segments. A stuck bit inside a segment follows the same
   argument in the specification but is not proved on its own.
-- **REGACC answer window with a late synchronizer bit.** The tck side
-  watches for a clk reset for two tck cycles after it takes an answer. With
-  a synchronizer bit that settles one edge late, a clk reset whose first
-  edge falls just before the answer is taken can be learned a cycle after
-  that window, and the access then reads as finished, not LOST. The data is
-  right (the handshake proofs hold a_deliver_data with late bits), but the
-  REGACC section's "before the third rising edge, always LOST" bound does
-  not hold under that model. Simulation has no late bits.
 - **Handshake recovery depth.** After a reset a side takes six recovery
   steps, because at most four mirrors from before the reset can still
   answer one. That count is our reasoning, written in the specification's
@@ -276,8 +276,8 @@ Weaknesses found by reasoning
   synchronizers only.
 - **Synchronizers in simulation.** tj_sync2 samples every bit on time in
   simulation, so no test sees a bus sampled as a mix of old and new bits or
-  a synchronizer that settles a cycle late. Only the handshake proofs model
-  mixed samples, to depth 56.
+  a synchronizer that settles a cycle late. Only the handshake proofs and
+  the REGACC proof model mixed samples, each to depth 56.
 - **Link pipe reset alone.** A link pipe that leaves reset before both of
   its ends enter theirs can join the first beat of one message to the
   second beat of another, and the receiver acts on it until its own reset.
