@@ -749,11 +749,11 @@ side against a clk reset, which the handshake harness cannot see.
 A trace starts with both sides idle and both crossings recovered, as they
 are long after a reset. From reset the first word of a crossing arrives at
 step 38 (see the handshake covers), which would leave little depth for an
-access. The start state has every
-recovering bit low, every step count at six, every step bit, request,
-acknowledge and presented word low, and every synchronizer settled on the
-bits it samples. The mirror flops are free. The tck side and the clk side of
-tj_tap_regacc start idle, and the report fields are free.
+access. In the start state every recovering bit is low, every step count is
+at six, every step bit, request, acknowledge and presented word is low, and
+every synchronizer has settled on the bits it samples. The mirror flops are
+free. The tck side and the clk side of tj_tap_regacc start idle, with the
+report fields free.
 
 The shift register is a cut point, so at every Update-DR the solver picks any
 GO bit, address and data. That is more than a tester can shift, and it lets
@@ -802,14 +802,14 @@ Results
 ================ ===== ============== ===== ======== ======
 Task             Mode  Engine         Depth Status   Time
 ================ ===== ============== ===== ======== ======
-tap_regacc_prove bmc   smtbmc         56    PASS     66 s
+tap_regacc_prove bmc   smtbmc         56    PASS     68 s
                        bitwuzla
-tap_regacc_cover cover smtbmc         40    PASS     27 s
+tap_regacc_cover cover smtbmc         40    PASS     32 s
                        bitwuzla
 ================ ===== ============== ===== ======== ======
 
 The depth is in global steps from the idle start. The times are wall-clock
-seconds with one other proof running. The covers are reached at step 19
+seconds, one task at a time on a shared machine. The covers are reached at step 19
 (cut off after the answer was taken) and step 27 (finished, and finished
 with a reset before the fifth edge), so the depth holds about twice the
 shortest access with a reset in its window.
@@ -824,8 +824,8 @@ a_finished_after_answer left out, the same change fails on
 a_lost_before_fourth alone at step 25. A cut-off that ignores the reset flag
 and acts only on a dropped request fails on both at step 27. The bound that
 the specification gave with the old window, always cut off before the third
-tck edge after the acknowledge, held on it to depth 56 (60 s), so the old window
-broke only the rule on the edge that takes the answer.
+tck edge after the acknowledge, held on it to depth 56 (60 s), so the old
+window broke only the rule on the edge that takes the answer.
 
 Not proved
 ~~~~~~~~~~
