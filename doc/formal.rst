@@ -517,21 +517,27 @@ Chain port ownership
 
 The harness (``fv_chainmux``) places tj_hub_chain_mux between three free
 owners (loader, fuse controller, APB chain engine) and a link port model
-with one command waiting at a time and a free answer.
+with one command waiting at a time, a free answer and a free ready input.
+It follows on its own each command held back for a link that is not
+ready.
 
 Assumptions: an owner requests only while its command slot is free, the
 link answers only a waiting command, and ownership moves only while no
-command waits.
+command waits at the port or is held back.
 
 ==================== ========================================================
 Property             Rule
 ==================== ========================================================
 a_owner_request      the link carries the commands and shifts of the owner
-                     and of no other port
+                     and of no other port, commands only while it is ready
+a_ready_only         no command reaches the link port while it is not ready
 a_only_owner         a port that does not own the chain sees a busy slot,
                      no answer and no chain bits
 a_one_answer         an answer or chain bit reaches at most one port
-a_answer_kept        every answer and chain bit reaches the owner
+a_answer_kept        every answer and chain bit reaches the owner, and a
+                     held-back command is answered two cycles after it
+a_held_refused       that answer is refused with marker_ok low
+a_held_busy          every port sees a busy slot in the cycle between
 a_issuer_answered    an answer goes to the port that issued the command
 a_single_issuer      at most one command is outstanding over all ports
 ==================== ========================================================

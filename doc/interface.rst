@@ -549,6 +549,25 @@ order. Program messages, DN_CLEAR, DN_MARK, DN_ABORT and DN_RELEASE have no
 answer of their own, but once DN_ABORT is sent the hub times the aborted
 group's UP_DONE (see `Link start and resets`_).
 
+A chain command of the loader, the fuse controller or the APB chain
+controller is handed to the cluster's link port only in a cycle in which
+that link is ready. A command due in a cycle in which the link is not
+ready is not sent, not even once the link is ready again, and the cluster
+sees nothing of it. The hub answers it to its owner as refused
+(refused = 1, marker_ok = 0), with the command slot busy in the next cycle
+and the answer in the cycle after, which is when the port would have
+refused it. Each owner therefore sees exactly what it sees for any other
+refused command. This covers the link lost in the cycle before a command
+would leave, such as the UPDATE that follows the last fill shift of an APB
+load.
+
+An answer that the port takes always belongs to a command sent on the
+present link. The port takes no answer before the UP_READY of its latest
+DN_SYNC, a cluster drops every answer it owes at a DN_SYNC (see `Cluster
+rules`_), and a cluster out of reset takes no command before its next
+DN_SYNC. An UP_CHAIN for a command sent before a link restart is therefore
+never taken as the answer of a later command.
+
 Power is reserved in the hub from the cycle DN_LAUNCH leaves the hub until
 the cycle its UP_DONE arrives, so power at the memories stays inside the
 reservation at any stage count. The cluster runs test operations for a
@@ -1646,6 +1665,11 @@ The chain controller adds these rules:
   the port answers that command as refused, so CHAIN_CTRL.error reads 1.
   Otherwise error keeps its value. For an OPEN that is 0 before its command
   was taken and the result of its length check during its marker shifts.
+- The controller sends no link command in a cycle in which the link is not
+  ready. When the link goes down in the cycle before a command would leave
+  (the UPDATE after the last fill shift, or an OPEN after its length sum),
+  the command is not sent and the write ends with PSLVERR and ERR_LINK, and
+  with error unchanged, as above.
 - The loader and the fuse controller have chain ports of their own, and the
   chain controller stays idle during a boot or a pass. CHAIN_CTRL then reads
   busy and open as 0, error as the last APB or REGACC chain command left it
@@ -2489,7 +2513,8 @@ as follows.
   hub clears it.
 - chain_error takes the answer to the latest LCH_UPDATE sent by any chain
   owner (loader, fuse controller or APB), and is set when the marker was not
-  found or the UPDATE was refused.
+  found or the UPDATE was refused. An UPDATE that is not sent because the
+  link is not ready (see `Requests and answers`_) leaves it as it was.
 - The verdict flags and finished are cleared by START. They count the lanes
   of every UP_DONE, every memory marked SKIPPED or ABORTED by the scheduler,
   and the lanes of a group lost with its link, which count as ABORTED.
@@ -2889,7 +2914,11 @@ Requests that meet
      - Refused at once if the link is already down. Otherwise answered as
        refused when UP_HELLO arrives, or at the answer time-out if the
        cluster is still in reset then (see `Cluster reset alone`_). PSLVERR
-       and ERR_LINK in every case.
+       and ERR_LINK in every case. A chain write whose link command falls
+       due in a cycle in which the link is down, even the cycle right after
+       the port acted on the UP_HELLO, sends that command neither then nor
+       after the link is ready again (see `Requests and answers`_), and
+       CHAIN_CTRL.error keeps its value.
    * - ABORT and a cluster reset during a run
      - The run ends. The reset cluster's group completes with every lane
        ABORTED when UP_HELLO arrives, or at the answer time-out counted from

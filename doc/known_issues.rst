@@ -337,10 +337,6 @@ Weaknesses found by reasoning
   cleared its collars. FUSE_STATUS then reports a successful pass, and the
   loss shows only in LINK_FAULT and the ERR_LINK of the restart. The fuse
   contents are right and load at the next boot.
-- **Stray UPDATE after a link loss.** When a link is lost while the hub's
-  chain controller waits in the cycle before an UPDATE, the controller
-  still sends LCH_UPDATE to that link port. The refused answer comes after
-  the controller is idle and is ignored, so we have found no effect.
 - **Stuck enable in a paused boot load.** A first boot load keeps its pace,
   so at the top level boot_enable_pause1 checks that no data at all passes
   the stream rules at the boot's spacing, and the UPDATE fails. A paused

@@ -724,6 +724,10 @@ information. Two of them are not reached at the top level by design: ``cov_diag_
 words of two clusters in one cycle, and ``cov_mg_write_disable`` needs an MG_WRITE with mg_en = 0,
 which the cluster never issues because it clears spares with MG_CLEAR_NEW.
 
+One listed point is not in ``tb_cover.sv``. ``cov_chain_update_link_lost`` is in the bound checker
+of tj_hub_chain_mux, because an UPDATE held back for a link that went down in the cycle before
+never shows at the ports.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -755,7 +759,8 @@ which the cluster never issues because it clears spares with MG_CLEAR_NEW.
      - Each row of the PSLVERR table, told apart by address, write data, wait states and the
        shadows, and the refusals of the fuse and log windows
    * - ``cov_chain_*``
-     - Each link chain command, a refused UP_CHAIN and an UPDATE without its marker
+     - Each link chain command, a refused UP_CHAIN and an UPDATE without its marker, and an
+       UPDATE due in the cycle after its link went down (hub checker)
    * - ``cov_launch_waited_power``, ``cov_power_full``
      - A DN_LAUNCH whose group did not fit in the free budget at some cycle since its cluster went
        idle, and reserved power equal to the budget

@@ -8,3 +8,4 @@ rtl/chk/tj_sched_chk.sv
 rtl/chk/tj_regs_chk.sv
 rtl/chk/tj_hub_link_chk.sv
 rtl/chk/tj_hub_chk.sv
+rtl/chk/tj_hub_chain_mux_chk.sv

@@ -296,8 +296,10 @@ module tj_hub_chain
         default: state_q <= CE_IDLE;
       endcase
 
-      // A lost link ends the command at once, and the cluster has dropped its chain.
+      // A lost link ends the command at once, and the cluster has dropped its
+      // chain. A command due in the next cycle is not sent.
       if (lost) begin
+        cmd_req_q    <= 1'b0;
         open_q       <= 1'b0;
         link_error_q <= 1'b1;
         issue_left_q <= '0;

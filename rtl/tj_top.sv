@@ -175,6 +175,8 @@ module tj_top
     );
 
     tj_hub_chain_mux u_chain_mux (
+        .clk       (clk),
+        .rst_n     (rst_n),
         .boot_sel_i(boot_busy),
         .fuse_sel_i(fuse_busy),
         .boot      (boot_port[c]),

@@ -68,6 +68,10 @@ module tj_hub_link_chk
   assert property (@(posedge clk) disable iff (!rst_n) chain_opening |-> !chain_shift);
   a_shift_on_ready_link :
   assert property (@(posedge clk) disable iff (!rst_n) dn_valid[LINK_VALID_SHIFT] |-> $past(ready));
+  a_chain_req_on_ready_link :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_req |-> ready);
+  a_chain_beat_on_ready_link :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_first && beat_op == DN_CHAIN |-> ready && $past(ready));
 
   // NOTHING BUT DN_SYNC BEFORE ITS UP_READY
   // The epoch is followed from the pins. A message or shift on the pins in

@@ -147,6 +147,8 @@ module tj_hub_chain_syn
   );
 
   tj_hub_chain_mux u_chain_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .boot_sel_i(boot_sel_i),
       .fuse_sel_i(fuse_sel_i),
       .boot      (boot),

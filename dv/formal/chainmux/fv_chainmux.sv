@@ -19,7 +19,8 @@ module fv_chainmux
     input logic                               link_marker_ok,
     input logic                               link_out_valid,
     input logic                               link_out_data,
-    input logic                               link_ready
+    input logic                               link_ready,
+    output logic                              pending        // a command waits, at the port or held back
 );
 
   localparam int BOOT = 0;
@@ -30,6 +31,8 @@ module fv_chainmux
   tj_chain_port_if link ();
 
   tj_hub_chain_mux u_mux (
+      .clk       (clk),
+      .rst_n     (rst_n),
       .boot_sel_i(boot_sel),
       .fuse_sel_i(fuse_sel),
       .boot      (port[BOOT]),
@@ -40,6 +43,8 @@ module fv_chainmux
 
   logic [2:0] busy;
   logic [2:0] ack;
+  logic [2:0] refused;
+  logic [2:0] marker_ok;
   logic [2:0] out_valid;
   logic [2:0] owner;
 
@@ -52,6 +57,8 @@ module fv_chainmux
     assign port[p].shift_data = shift_data[p];
     assign busy[p] = port[p].cmd_busy;
     assign ack[p] = port[p].cmd_ack;
+    assign refused[p] = port[p].cmd_refused;
+    assign marker_ok[p] = port[p].cmd_marker_ok;
     assign out_valid[p] = port[p].out_valid;
   end
 
@@ -82,6 +89,21 @@ module fv_chainmux
   // The loader comes first, then the fuse controller, then APB.
   assign owner = boot_sel ? 3'b001 : fuse_sel ? 3'b010 : 3'b100;
 
+  // HELD-BACK COMMANDS
+  // An owner's command for a link that is not ready is answered as refused
+  // two cycles later without reaching the link port.
+  logic [1:0] held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= {held_q[0], (cmd_req & owner) != '0 && !link_ready};
+    end
+  end
+
+  assign pending = waiting_q || held_q != '0;
+
   // Commands issued and answered per owner
   logic [2:0] issued_q;
   logic [2:0] owner_q;
@@ -111,7 +133,8 @@ module fv_chainmux
 
   // ENVIRONMENT
   // An owner requests only while its slot is free, the link answers only a
-  // waiting command, and ownership moves only while no command waits.
+  // waiting command, and ownership moves only while no command waits or is
+  // held back.
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
@@ -120,7 +143,7 @@ module fv_chainmux
       assume (!cmd_req[p] || !busy[p]);
     end
     assume (!link_ack || waiting_q);
-    if (!init_q && waiting_q) begin
+    if (!init_q && pending) begin
       assume (owner == owner_q);
     end
   end
@@ -130,14 +153,20 @@ module fv_chainmux
     if (!init_q) begin
       a_one_answer : assert ((ack & (ack - 3'd1)) == '0 && (out_valid & (out_valid - 3'd1)) == '0);
       a_only_owner : assert (((busy | owner) == 3'b111) && (ack & ~owner) == '0 && (out_valid & ~owner) == '0);
-      a_owner_request : assert (link.cmd_req == |(cmd_req & owner) && link.shift == |(shift & owner));
+      a_owner_request : assert (link.cmd_req == (|(cmd_req & owner) && link_ready) &&
+                                link.shift == |(shift & owner));
       a_owner_data : assert (!link.shift || link.shift_data == |(shift_data & owner));
-      a_answer_kept : assert (ack == (owner & {3{link_ack}}) && out_valid == (owner & {3{link_out_valid}}));
+      a_ready_only : assert (!link.cmd_req || link_ready);
     end
     if (rst_n && !init_q) begin
-      a_issuer_answered : assert (!link_ack || (issued_q & owner) != '0);
+      a_answer_kept : assert (ack == (owner & {3{link_ack || held_q[1]}}) &&
+                              out_valid == (owner & {3{link_out_valid}}));
+      a_held_refused : assert (!held_q[1] || (refused & owner) == owner && (marker_ok & owner) == '0);
+      a_held_busy : assert (!held_q[0] || busy == 3'b111);
+      a_issuer_answered : assert (!(link_ack || held_q[1]) || (issued_q & owner) != '0);
       a_single_issuer : assert ((issued_q & (issued_q - 3'd1)) == '0);
-      h_issuer : assert (issued_q == (waiting_q ? owner : 3'b000));
+      h_issuer : assert (issued_q == (pending ? owner : 3'b000));
+      h_one_pending : assert (!(waiting_q && held_q != '0) && held_q != 2'b11);
     end
   end
 `else
@@ -150,20 +179,28 @@ module fv_chainmux
   s_answer_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) link_ack |-> waiting_q);
   s_owner_held :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> owner == owner_q);
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> owner == owner_q);
 
   s_one_answer :
   assert property (@(posedge clk) $onehot0(ack) && $onehot0(out_valid));
   s_only_owner :
   assert property (@(posedge clk) (busy | owner) == 3'b111 && (ack & ~owner) == '0 && (out_valid & ~owner) == '0);
   s_owner_request :
-  assert property (@(posedge clk) link.cmd_req == |(cmd_req & owner) && link.shift == |(shift & owner));
+  assert property (@(posedge clk) link.cmd_req == (|(cmd_req & owner) && link_ready) && link.shift == |(shift & owner));
   s_owner_data :
   assert property (@(posedge clk) link.shift |-> link.shift_data == |(shift_data & owner));
+  s_ready_only :
+  assert property (@(posedge clk) link.cmd_req |-> link_ready);
   s_answer_kept :
-  assert property (@(posedge clk) ack == (owner & {3{link_ack}}) && out_valid == (owner & {3{link_out_valid}}));
+  assert property (@(posedge clk) disable iff (!rst_n) ack == (owner & {3{link_ack || held_q[1]}}) &&
+      out_valid == (owner & {3{link_out_valid}}));
+  s_held_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q[1] |-> (refused & owner) == owner &&
+      (marker_ok & owner) == '0);
+  s_held_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q[0] |-> busy == 3'b111);
   s_issuer_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) link_ack |-> (issued_q & owner) != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) link_ack || held_q[1] |-> (issued_q & owner) != '0);
   s_single_issuer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issued_q));
 `endif

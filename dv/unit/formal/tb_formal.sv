@@ -206,6 +206,8 @@ module tb_formal;
   logic link_ack;
   logic link_out_valid;
   logic link_out_data;
+  logic link_ready;
+  logic mux_pending;
 
   fv_chainmux u_mux (
       .clk           (clk),
@@ -223,21 +225,26 @@ module tb_formal;
       .link_marker_ok(1'b0),
       .link_out_valid(link_out_valid),
       .link_out_data (link_out_data),
-      .link_ready    (1'b1)
+      .link_ready    (link_ready),
+      .pending       (mux_pending)
   );
 
   task automatic test_chainmux();
     int answers = 0;
+    int held_back = 0;
     for (int cycle = 0; cycle < 4000; cycle++) begin
-      if (!u_mux.waiting_q && $urandom_range(0, 7) == 0) begin
+      if (!mux_pending && $urandom_range(0, 7) == 0) begin
         boot_sel = $urandom_range(0, 3) == 0;
         fuse_sel = $urandom_range(0, 2) == 0;
+      end
+      if ($urandom_range(0, 7) == 0) begin
+        link_ready = !link_ready;
       end
       link_ack = u_mux.waiting_q && $urandom_range(0, 3) == 0;
       link_out_valid = 1'($urandom);
       link_out_data = 1'($urandom);
       for (int p = 0; p < 3; p++) begin
-        mux_req[p] = !u_mux.waiting_q && p == (boot_sel ? 0 : fuse_sel ? 1 : 2) && $urandom_range(0, 3) == 0;
+        mux_req[p] = !mux_pending && p == (boot_sel ? 0 : fuse_sel ? 1 : 2) && $urandom_range(0, 3) == 0;
         mux_cmd[p] = link_chain_e'($urandom_range(0, 5));
         mux_length[p] = CHAIN_LEN_W'($urandom);
         mux_release[p] = $urandom_range(0, 15) == 0;
@@ -245,11 +252,12 @@ module tb_formal;
         mux_shift_data[p] = 1'($urandom);
       end
       answers += int'(link_ack);
+      held_back += int'(u_mux.held_q[1]);
       @(negedge clk);
     end
     mux_req = '0;
-    if (answers == 0) begin
-      $display("ERROR: no chain command was answered");
+    if (answers == 0 || held_back == 0) begin
+      $display("ERROR: %0d chain commands answered by the link, %0d held back", answers, held_back);
       errors++;
     end
   endtask
@@ -377,6 +385,7 @@ module tb_formal;
     link_ack = 1'b0;
     link_out_valid = 1'b0;
     link_out_data = 1'b0;
+    link_ready = 1'b1;
     src_rst_n = 1'b0;
     dst_rst_n = 1'b0;
     src_valid = 1'b0;
