@@ -553,13 +553,11 @@ A chain command of the loader, the fuse controller or the APB chain
 controller is handed to the cluster's link port only in a cycle in which
 that link is ready. A command due in a cycle in which the link is not
 ready is not sent, not even once the link is ready again, and the cluster
-sees nothing of it. The hub answers it to its owner as refused
-(refused = 1, marker_ok = 0), with the command slot busy in the next cycle
-and the answer in the cycle after, which is when the port would have
-refused it. Each owner therefore sees exactly what it sees for any other
-refused command. This covers the link lost in the cycle before a command
-would leave, such as the UPDATE that follows the last fill shift of an APB
-load.
+sees nothing of it. The hub answers it to its owner as refused two cycles
+later, when the port would have refused it, so each owner sees exactly
+what it sees for any other refused command. This covers a link lost in the
+cycle before a command would leave, such as the UPDATE that follows the
+last fill shift of an APB load.
 
 An answer that the port takes always belongs to a command sent on the
 present link. The port takes no answer before the UP_READY of its latest
@@ -1668,8 +1666,8 @@ The chain controller adds these rules:
 - The controller sends no link command in a cycle in which the link is not
   ready. When the link goes down in the cycle before a command would leave
   (the UPDATE after the last fill shift, or an OPEN after its length sum),
-  the command is not sent and the write ends with PSLVERR and ERR_LINK, and
-  with error unchanged, as above.
+  the command is not sent, and the write ends with PSLVERR and ERR_LINK and
+  with error as the rule above gives for a command the port has not taken.
 - The loader and the fuse controller have chain ports of their own, and the
   chain controller stays idle during a boot or a pass. CHAIN_CTRL then reads
   busy and open as 0, error as the last APB or REGACC chain command left it
@@ -2918,7 +2916,8 @@ Requests that meet
        due in a cycle in which the link is down, even the cycle right after
        the port acted on the UP_HELLO, sends that command neither then nor
        after the link is ready again (see `Requests and answers`_), and
-       CHAIN_CTRL.error keeps its value.
+       CHAIN_CTRL.error is as for a command the port has not taken (see
+       `APB chain access`_).
    * - ABORT and a cluster reset during a run
      - The run ends. The reset cluster's group completes with every lane
        ABORTED when UP_HELLO arrives, or at the answer time-out counted from
