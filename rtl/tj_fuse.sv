@@ -80,6 +80,7 @@ module tj_fuse
   logic                      finished;
   logic                      pass_error;
   logic                      refused;
+  logic                      commit_lost;
   logic   [  PASS_CNT_W-1:0] passes;
   logic   [ REC_TOTAL_W-1:0] records;
   logic   [ FUSE_ADDR_W-1:0] next_free;
@@ -102,6 +103,7 @@ module tj_fuse
   logic                      chain_done;
   logic                      chain_marker_ok;
   logic                      chain_link_lost;
+  logic                      chain_watch;
   logic   [ REC_TOTAL_W-1:0] chain_count;
   logic                      rec_end;
   logic   [    RECORD_W-1:0] rec;
@@ -137,6 +139,7 @@ module tj_fuse
       .finished_i      (finished),
       .error_i         (pass_error),
       .refused_i       (refused),
+      .commit_lost_i   (commit_lost),
       .passes_i        (passes),
       .records_i       (records),
       .next_free_i     (next_free),
@@ -160,6 +163,7 @@ module tj_fuse
       .finished_o        (finished),
       .error_o           (pass_error),
       .refused_o         (refused),
+      .commit_lost_o     (commit_lost),
       .passes_o          (passes),
       .records_o         (records),
       .next_free_o       (next_free),
@@ -175,6 +179,8 @@ module tj_fuse
       .chain_done_i      (chain_done),
       .chain_marker_ok_i (chain_marker_ok),
       .chain_link_lost_i (chain_link_lost),
+      .chain_watch_i     (chain_watch),
+      .links_ready_i     (ready == '1),
       .chain_count_i     (chain_count),
       .write_clear_o     (write_clear),
       .write_start_o     (write_start),
@@ -201,6 +207,7 @@ module tj_fuse
       .done_o         (chain_done),
       .marker_ok_o    (chain_marker_ok),
       .link_lost_o    (chain_link_lost),
+      .watch_o        (chain_watch),
       .rec_end_o      (rec_end),
       .rec_o          (rec),
       .rec_valid_o    (rec_valid),

@@ -17,6 +17,7 @@ module tj_fuse_chain
     output logic done_o,  // one cycle: read-out or commit over
     output logic marker_ok_o,  // after a read-out: every marker found
     output logic link_lost_o,  // a link dropped or refused a command
+    output logic watch_o,  // links must stay ready: a read-out or commit is under way
     output logic rec_end_o,  // the read-out has no record left
     output logic [RECORD_W-1:0] rec_o,
     output logic rec_valid_o,
@@ -544,6 +545,7 @@ module tj_fuse_chain
   // A failed length check counts as a misplaced marker.
   assign marker_ok_o = marker_ok_q && length_ok_q && !link_lost_q && !fault_q;
   assign link_lost_o = link_lost_q;
+  assign watch_o     = in_pass && !(state_q == CH_COMMIT && cmds_done);
   assign rec_end_o   = finished_q && deliver_q;
   assign rec_o       = out_q;
   assign rec_valid_o = out_valid_q && deliver_q;

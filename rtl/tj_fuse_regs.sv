@@ -18,6 +18,7 @@ module tj_fuse_regs
     input  logic                                finished_i,
     input  logic                                error_i,
     input  logic                                refused_i,
+    input  logic                                commit_lost_i,
     input  logic             [  PASS_CNT_W-1:0] passes_i,
     input  logic             [ REC_TOTAL_W-1:0] records_i,
     input  logic             [ FUSE_ADDR_W-1:0] next_free_i,
@@ -92,6 +93,7 @@ module tj_fuse_regs
         read_data[6:4]   = passes_i;
         read_data[15:8]  = records_field;
         read_data[28:16] = next_free_i;
+        read_data[29]    = commit_lost_i;
       end
       A_FUSE_PULSE: begin
         writable               = 1'b1;

@@ -12,6 +12,7 @@ module tj_fuse_seq
     output logic                      finished_o,
     output logic                      error_o,
     output logic                      refused_o,
+    output logic                      commit_lost_o,      // a link was not ready in the commit window
     output logic   [  PASS_CNT_W-1:0] passes_o,
     output logic   [ REC_TOTAL_W-1:0] records_o,
     output logic   [ FUSE_ADDR_W-1:0] next_free_o,
@@ -29,6 +30,8 @@ module tj_fuse_seq
     input  logic                      chain_done_i,
     input  logic                      chain_marker_ok_i,
     input  logic                      chain_link_lost_i,
+    input  logic                      chain_watch_i,
+    input  logic                      links_ready_i,      // every present cluster's link is ready
     input  logic   [ REC_TOTAL_W-1:0] chain_count_i,
     // writer
     output logic                      write_clear_o,
@@ -68,6 +71,8 @@ module tj_fuse_seq
   logic                         finished_q;
   logic                         error_q;
   logic                         refused_q;
+  logic                         window_q;  // the count read-out has sent LCH_OPEN_NEW
+  logic                         commit_lost_q;
   logic       [ PASS_CNT_W-1:0] passes_q;
   logic       [FUSE_ADDR_W-1:0] position_q;  // next header, then the start of the new pass
   logic       [FUSE_WORD_W-1:0] word_low_q;
@@ -82,10 +87,17 @@ module tj_fuse_seq
   logic       [   HEADER_W-1:0] header;
   logic       [      SUM_W-1:0] walk_end;
   logic                         header_room;
+  logic                         watch;
 
   assign header = HEADER_W'({word_high_q, word_low_q} >> position_q[4:0]);
   assign walk_end = SUM_W'(position_q) + SUM_W'(PASS_FIXED_W) + SUM_W'(header_count_q) * SUM_W'(RECORD_W);
   assign header_room = 32'(position_q) + HEADER_W <= FUSE_BITS;
+
+  // COMMIT WINDOW
+  // From the count read-out's LCH_OPEN_NEW until every LCH_COMMIT is answered,
+  // including the gaps between read-outs where the chain unit is idle. A link
+  // restart in that time clears the cluster's collars, so its commit is lost.
+  assign watch = state_q == Q_COMMIT ? chain_watch_i : state_q != Q_IDLE && (window_q || chain_watch_i);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,6 +107,8 @@ module tj_fuse_seq
       finished_q     <= 1'b0;
       error_q        <= 1'b0;
       refused_q      <= 1'b0;
+      window_q       <= 1'b0;
+      commit_lost_q  <= 1'b0;
       passes_q       <= '0;
       position_q     <= '0;
       word_low_q     <= '0;
@@ -108,17 +122,26 @@ module tj_fuse_seq
     end else begin
       err_valid_q <= 1'b0;
 
+      if (watch) begin
+        window_q <= 1'b1;
+      end
+      if (watch && !links_ready_i) begin
+        commit_lost_q <= 1'b1;
+      end
+
       unique case (state_q)
         Q_IDLE: begin
           if (start_i) begin
-            state_q    <= Q_WALK_READ0;
-            busy_q     <= 1'b1;
-            finished_q <= 1'b0;
-            error_q    <= 1'b0;
-            refused_q  <= 1'b0;
-            passes_q   <= '0;
-            position_q <= '0;
-            records_q  <= '0;
+            state_q       <= Q_WALK_READ0;
+            busy_q        <= 1'b1;
+            finished_q    <= 1'b0;
+            error_q       <= 1'b0;
+            refused_q     <= 1'b0;
+            window_q      <= 1'b0;
+            commit_lost_q <= 1'b0;
+            passes_q      <= '0;
+            position_q    <= '0;
+            records_q     <= '0;
           end
         end
 
@@ -270,7 +293,7 @@ module tj_fuse_seq
             state_q    <= Q_IDLE;
             busy_q     <= 1'b0;
             finished_q <= 1'b1;
-            if (chain_link_lost_i) begin
+            if (chain_link_lost_i || commit_lost_q) begin
               error_q     <= 1'b1;
               err_valid_q <= 1'b1;
               err_code_q  <= ERR_LINK;
@@ -303,6 +326,7 @@ module tj_fuse_seq
   assign finished_o = finished_q;
   assign error_o = error_q;
   assign refused_o = refused_q;
+  assign commit_lost_o = commit_lost_q;
   assign passes_o = passes_q;
   assign records_o = records_q;
   assign next_free_o = position_q;

@@ -24,6 +24,11 @@ module tj_fuse_chk
     input logic        [ N_CLUSTERS-1:0]                  port_shift,
     input logic        [ N_CLUSTERS-1:0]                  port_shift_data,
     input logic        [ N_CLUSTERS-1:0]                  cmd_busy,
+    input logic        [ N_CLUSTERS-1:0]                  cmd_ack,
+    input logic        [ N_CLUSTERS-1:0]                  ready,
+    input logic                                           finished,
+    input logic                                           pass_error,
+    input logic                                           commit_lost,
     input logic                                           acc_req,
     input logic                                           acc_ack,
     input logic                                           acc_error,
@@ -117,6 +122,43 @@ module tj_fuse_chk
   assert property (@(posedge clk) disable iff (!rst_n) (port_cmd_req & cmd_busy) == '0)
   else $error("tj_fuse_chk: chain command while the previous one is unanswered");
 
+  // COMMIT WINDOW
+  // Kept apart from the controller's own flag: the window opens with the first
+  // LCH_OPEN_NEW that leaves and closes once every LCH_COMMIT is answered.
+  logic                  window_q;
+  logic                  committing_q;
+  logic [N_CLUSTERS-1:0] commit_wait_q;
+  logic                  down_q;
+  logic                  in_window;
+
+  assign in_window = busy_o && (window_q || (port_cmd_req != '0 && port_cmd == LCH_OPEN_NEW)) &&
+      !(committing_q && commit_wait_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !busy_o) begin
+      window_q      <= 1'b0;
+      committing_q  <= 1'b0;
+      commit_wait_q <= '0;
+      down_q        <= 1'b0;
+    end else begin
+      if (in_window) begin
+        window_q <= 1'b1;
+      end
+      if (in_window && ready != '1) begin
+        down_q <= 1'b1;
+      end
+      if (port_cmd_req != '0 && port_cmd == LCH_COMMIT) begin
+        committing_q <= 1'b1;
+      end
+      commit_wait_q <= (commit_wait_q & ~cmd_ack) | (port_cmd == LCH_COMMIT ? port_cmd_req : '0);
+    end
+  end
+
+  a_no_success_after_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy_o) && down_q |-> finished && commit_lost &&
+                   (pass_error || !committing_q))
+  else $error("tj_fuse_chk: pass ended in plain success after a link was not ready in its commit window");
+
   // REGISTER ACCESS
   a_acc_ack_with_req :
   assert property (@(posedge clk) disable iff (!rst_n) acc_ack |-> acc_req)
@@ -183,6 +225,11 @@ bind tj_fuse tj_fuse_chk #(
     .port_shift     (port_shift),
     .port_shift_data(port_shift_data),
     .cmd_busy       (cmd_busy),
+    .cmd_ack        (cmd_ack),
+    .ready          (ready),
+    .finished       (finished),
+    .pass_error     (pass_error),
+    .commit_lost    (commit_lost),
     .acc_req        (regs.req),
     .acc_ack        (regs.ack),
     .acc_error      (regs.error),
