@@ -482,6 +482,13 @@ module tb_fuse_ctrl;
       end else begin
         check(!chain[c].release_req, "release request from the fuse controller");
 
+        // a link restart closes the chain and loses the bits on the way
+        if (!link_ready[c]) begin
+          chain_open[c] = 1'b0;
+          dn_queue[c].delete();
+          up_queue[c].delete();
+        end
+
         // command in
         if (chain[c].cmd_req) begin
           check(!m_busy[c], $sformatf("cluster %0d: command while one is outstanding", c));
@@ -644,10 +651,12 @@ module tb_fuse_ctrl;
     OUT_BIT,         // programmed, bit errors, not committed
     OUT_HEADER,      // header read back wrong, stopped
     OUT_LATE_CHAIN,  // marker lost in the second read-out
-    OUT_LINK         // refused, a cluster refused its OPEN
+    OUT_LINK,        // refused, a cluster refused its OPEN
+    OUT_LOST         // programmed and committed, a link was not ready in the commit window
   } outcome_e;
 
   int pulse_width = 4;
+  bit expect_lost = 1'b0;  // a link is dropped in the commit window of a refused or failed pass
 
   task automatic wait_idle();
     int guard = 0;
@@ -704,7 +713,7 @@ module tb_fuse_ctrl;
       spoil   = 1'b1;
     end
     intended = chip.encode(written, count, spoil);
-    if (outcome inside {OUT_DONE, OUT_BIT, OUT_LATE_CHAIN}) begin
+    if (outcome inside {OUT_DONE, OUT_BIT, OUT_LATE_CHAIN, OUT_LOST}) begin
       foreach (intended[k]) if (intended[k]) expected_pulses.push_back(next_free + k);
     end else if (outcome == OUT_HEADER) begin
       for (int k = 0; k < 32; k++) if (intended[k]) expected_pulses.push_back(next_free + k);
@@ -724,7 +733,8 @@ module tb_fuse_ctrl;
       bit expect_bit = start_image[a];
       int k = a - next_free;
       if (k >= 0 && k < intended.size() && intended[k] && !chip.refuse[a]) begin
-        if (outcome inside {OUT_DONE, OUT_BIT, OUT_LATE_CHAIN} || (outcome == OUT_HEADER && k < 32)) expect_bit = 1'b1;
+        if (outcome inside {OUT_DONE, OUT_BIT, OUT_LATE_CHAIN, OUT_LOST} || (outcome == OUT_HEADER && k < 32))
+          expect_bit = 1'b1;
       end
       if (chip.fuse_bits[a] != expect_bit) begin
         check(0, $sformatf("%s: fuse bit %0d is %0d, expected %0d", name, a, chip.fuse_bits[a], expect_bit));
@@ -734,7 +744,7 @@ module tb_fuse_ctrl;
 
     // Bad bits in the order they are found: word by word, the refused bits at
     // their own verify reads, then the rest at the compare of the word.
-    if (outcome inside {OUT_DONE, OUT_BIT, OUT_LATE_CHAIN, OUT_HEADER}) begin
+    if (outcome inside {OUT_DONE, OUT_BIT, OUT_LATE_CHAIN, OUT_HEADER, OUT_LOST}) begin
       int last = outcome == OUT_HEADER ? 32 : intended.size();
       for (int w = next_free / 32; w <= (next_free + last - 1) / 32; w++) begin
         for (int a = 32 * w; a < 32 * w + 32; a++) begin
@@ -781,6 +791,8 @@ module tb_fuse_ctrl;
     end
     check(int'(status[28:16]) == next_free, $sformatf(
           "%s: next free bit %0d, expected %0d", name, status[28:16], next_free));
+    check(status[29] == (outcome == OUT_LOST || expect_lost), $sformatf(
+          "%s: FUSE_STATUS.commit_lost %0d", name, status[29]));
 
     reg_read(A_ERR_COUNT, value);
     check(int'(value[15:0]) == error_bits.size(), $sformatf(
@@ -797,7 +809,7 @@ module tb_fuse_ctrl;
     unique case (outcome)
       OUT_DONE, OUT_EMPTY: check(codes.size() == 0, $sformatf("%s: %0d error codes", name, codes.size()));
       OUT_FULL: check(saw_code(ERR_FUSE_FULL), {name, ": no ERR_FUSE_FULL"});
-      OUT_LINK: check(saw_code(ERR_LINK), {name, ": no ERR_LINK"});
+      OUT_LINK, OUT_LOST: check(saw_code(ERR_LINK), {name, ": no ERR_LINK"});
       OUT_CHAIN: check(saw_code(ERR_CHAIN), {name, ": no ERR_CHAIN"});
       OUT_BIT, OUT_HEADER: check(saw_code(ERR_FUSE_BIT), {name, ": no ERR_FUSE_BIT"});
       OUT_LATE_CHAIN: check(saw_code(ERR_CHAIN), {name, ": no ERR_CHAIN"});
@@ -805,11 +817,11 @@ module tb_fuse_ctrl;
     endcase
 
     // chain commands
-    committed = outcome == OUT_DONE;
+    committed = outcome inside {OUT_DONE, OUT_LOST};
     foreach (opens_before[c]) begin
       int opens = open_count[c] - opens_before[c];
       int expect_opens = (outcome == OUT_FULL && passes == 4) || refused_open[c] ? 0 :
-                         outcome inside {OUT_DONE, OUT_BIT, OUT_LATE_CHAIN} ? 2 : 1;
+                         outcome inside {OUT_DONE, OUT_BIT, OUT_LATE_CHAIN, OUT_LOST} ? 2 : 1;
       check(opens == expect_opens, $sformatf(
             "%s: cluster %0d opened %0d times, expected %0d", name, c, opens, expect_opens));
       check(!chain_open[c], $sformatf("%s: cluster %0d chain left open", name, c));
@@ -1030,7 +1042,7 @@ module tb_fuse_ctrl;
     repeat (4) @(negedge clk);
     check(saw_code(ERR_LINK), "link lost: no ERR_LINK");
     reg_read(A_STATUS, value);
-    check(value[2] && !value[3], $sformatf("link lost: FUSE_STATUS 0x%08h", value));
+    check(value[2] && !value[3] && value[29], $sformatf("link lost: FUSE_STATUS 0x%08h", value));
     check(commit_count[victim] == 0, "link lost: commit sent");
 
     // the records that made it are a prefix, then zero records, and the CRC
@@ -1059,6 +1071,101 @@ module tb_fuse_ctrl;
     chip.random_repairs(50);
     refuse_opens[$urandom_range(NC-1, 0)] = 1;
     program_pass("refused OPEN", OUT_LINK);
+  endtask
+
+  // LINK DROPS
+  // One link is dropped for a few cycles at a point of the next pass, with
+  // nothing outstanding on it. The state at the restore is kept for checks.
+  typedef enum {
+    DROP_HEADER,  // at the first pulse
+    DROP_CLOSED,  // three cycles after every second LCH_CLOSE is answered
+    DROP_COUNT    // four cycles after the count read-out's OPEN is answered
+  } drop_e;
+
+  drop_e drop_at;
+  int drop_cluster;
+  int drop_cycles;
+  int drop_closes[NC];
+  int drop_opens;
+  bit drop_busy;
+  int drop_commits;
+  int drop_opened;
+  event drop_go;
+
+  initial begin
+    forever begin
+      @(drop_go);
+      unique case (drop_at)
+        DROP_HEADER: @(posedge fuse_pgm);
+        DROP_CLOSED: begin
+          for (int c = 0; c < NC; c++) wait (close_count[c] >= drop_closes[c]);
+          repeat (3) @(negedge clk);
+        end
+        DROP_COUNT: begin
+          wait (open_count[drop_cluster] >= drop_opens);
+          repeat (4) @(negedge clk);
+        end
+        default: ;
+      endcase
+      link_ready[drop_cluster] = 1'b0;
+      repeat (drop_cycles) @(negedge clk);
+      link_ready[drop_cluster] = 1'b1;
+      drop_busy = busy;
+      drop_commits = commit_count[drop_cluster];
+      drop_opened = open_count[drop_cluster];
+    end
+  end
+
+  task automatic new_spares(int percent);
+    do chip.random_repairs(percent); while (chip.new_record_count() == 0);
+  endtask
+
+  // A link that is not ready for a few cycles of the commit window must keep
+  // the pass from reading as a success.
+  task automatic test_commit_lost();
+    bit [31:0] value;
+    int opens;
+    int commits;
+
+    drop_cluster = $urandom_range(NC - 1, 0);
+
+    // between the read-outs, during the header pulses
+    load_types(0);
+    new_spares(50);
+    opens = open_count[drop_cluster];
+    drop_at = DROP_HEADER;
+    drop_cycles = 3;
+    ->drop_go;
+    program_pass("link down in the header", OUT_LOST);
+    check(drop_opened == opens + 1, "header case: the second read-out opened with the link down");
+
+    // after the second read-out, before LCH_COMMIT
+    reset_chip();
+    new_spares(50);
+    foreach (drop_closes[c]) drop_closes[c] = close_count[c] + 2;
+    commits = commit_count[drop_cluster];
+    drop_at = DROP_CLOSED;
+    drop_cycles = 2;
+    ->drop_go;
+    program_pass("link down before the commit", OUT_LOST);
+    check(drop_busy && drop_commits == commits, "closed case: LCH_COMMIT came before the link was back");
+
+    // the next accepted PROGRAM clears the flag
+    reg_write(A_CTRL, 32'h1);
+    reg_read(A_STATUS, value);
+    check(value[0] && value[29:1] == '0, $sformatf("FUSE_STATUS 0x%08h after PROGRAM was taken", value));
+    wait_idle();
+
+    // in the count read-out: refused as before, and the flag is set
+    reset_chip();
+    new_spares(50);
+    drop_opens = open_count[drop_cluster] + 1;
+    drop_at = DROP_COUNT;
+    drop_cycles = 1;
+    ->drop_go;
+    expect_lost = 1'b1;
+    program_pass("link down in the count read-out", OUT_LINK);
+    expect_lost = 1'b0;
   endtask
 
   task automatic test_registers();
@@ -1235,6 +1342,7 @@ module tb_fuse_ctrl;
       "marker": test_marker();
       "refused": test_refused_bits();
       "link": test_link_lost();
+      "commit_lost": test_commit_lost();
       "registers": test_registers();
       "boot_reads": test_boot_reads();
       "reset": test_reset();
