@@ -3284,6 +3284,20 @@ A pass runs as follows:
 7. With no bad bit and no fault, LCH_COMMIT goes to every cluster, so every
    collar sets the committed flags of its enabled spares. A refused
    LCH_COMMIT records ERR_LINK.
+8. The pass ends. If the link of a present cluster was not ready in any
+   cycle of the commit window, commit_lost is set, and a pass that would
+   otherwise have succeeded ends with error = 1 and ERR_LINK.
+
+The commit window runs from the cycle the count read-out sends its first
+LCH_OPEN_NEW until every LCH_COMMIT of the pass is answered, and a pass
+that ends without a commit closes it when it ends. We watch the whole
+window, the gaps between the read-outs and the commit included, because a
+cluster whose link restarts in it has had its collars cleared by the reset.
+Such a cluster can be ready again in time to take LCH_COMMIT, which then
+commits nothing there. A link that went down and came back counts as
+well. LCH_COMMIT is sent to every cluster as usual, and a cluster whose
+link is not ready refuses it as usual. The fuse contents of such a pass
+are a valid pass, which the next boot loads.
 
 Read-out
 ^^^^^^^^
@@ -3384,23 +3398,33 @@ Results
 ^^^^^^^
 
 FUSE_STATUS.done is set when a pass ends, whatever the outcome, and with
-the other result bits it holds until the next accepted PROGRAM.
+the other result bits it holds until the next accepted PROGRAM. In the
+commit_lost column, "window" means 1 when the link of a present cluster was
+not ready in some cycle of the commit window (see `Program pass`_), and 0
+otherwise.
 
-=================================== ====== ======== ============= ======= ========
-Outcome                             error  refused  Code          Blown   Commit
-=================================== ====== ======== ============= ======= ========
-Programmed and read back            0      0        none          pass    yes
-No new spare (n = 0)                0      0        none          none    no
-Four passes present                 1      1        ERR_FUSE_FULL none    no
-Link down or command refused        1      1        ERR_LINK      none    no
-Length check or marker failed       1      1        ERR_CHAIN     none    no
-No room for the pass                1      1        ERR_FUSE_FULL none    no
-Header read back wrong              1      0        ERR_FUSE_BIT  header  no
-Refused or misread bit              1      0        ERR_FUSE_BIT  pass    no
-Check or count changed (step 5)     1      0        ERR_CHAIN     pass    no
-Link down in step 5                 1      0        ERR_LINK      pass    no
-LCH_COMMIT refused                  1      0        ERR_LINK      pass    partly
-=================================== ====== ======== ============= ======= ========
+=================================== ====== ======== =========== ============= ======= ========
+Outcome                             error  refused  commit_lost Code          Blown   Commit
+=================================== ====== ======== =========== ============= ======= ========
+Programmed and read back            0      0        0           none          pass    yes
+Link not ready in the commit window 1      0        1           ERR_LINK      pass    yes
+No new spare (n = 0)                0      0        window      none          none    no
+Four passes present                 1      1        0           ERR_FUSE_FULL none    no
+Link down or command refused        1      1        window      ERR_LINK      none    no
+Length check or marker failed       1      1        window      ERR_CHAIN     none    no
+No room for the pass                1      1        window      ERR_FUSE_FULL none    no
+Header read back wrong              1      0        window      ERR_FUSE_BIT  header  no
+Refused or misread bit              1      0        window      ERR_FUSE_BIT  pass    no
+Check or count changed (step 5)     1      0        window      ERR_CHAIN     pass    no
+Link down in step 5                 1      0        window      ERR_LINK      pass    no
+LCH_COMMIT refused                  1      0        window      ERR_LINK      pass    partly
+=================================== ====== ======== =========== ============= ======= ========
+
+The second row is a pass that is programmed and read back with no bad bit
+and no chain fault, and whose LCH_COMMIT commands are all accepted, while a
+link was not ready in its commit window. A cluster that restarted there
+commits nothing. ERROR keeps its first code as usual, which is often the
+ERR_LINK of the restart itself.
 
 A loader read strobes fuse_rd in the cycle after its request and is
 answered in the fifth cycle after the strobe, in the cycle its busy flag
@@ -3656,7 +3680,8 @@ fuse or boot register access has 4 wait states.
        error, [3] the last pass was refused before any bit was blown,
        [6:4] passes found by the last walk, [15:8] records counted by the
        last pass (255 when more), [28:16] next free bit found by the last
-       walk (0 to 4,096)
+       walk (0 to 4,096), [29] commit_lost: a present cluster's link was not
+       ready in the commit window of the last pass (see `Results`_)
    * - 0x0408
      - FUSE_PULSE
      - RW, locked
@@ -3685,7 +3710,7 @@ fuse or boot register access has 4 wait states.
      - 0
      - Bit c: cluster c failed its boot load
 
-FUSE_STATUS bits [28:1], FUSE_ERR_ADDR and FUSE_ERR_COUNT are cleared when
+FUSE_STATUS bits [29:1], FUSE_ERR_ADDR and FUSE_ERR_COUNT are cleared when
 a PROGRAM write is accepted. The walk, count and error fields then fill in
 as the pass goes.
 
@@ -3782,16 +3807,20 @@ counts clk.
        of the CRC programmed with ERR_LINK. If the link is ready again
        when the second read-out opens, the complement is programmed with
        ERR_CHAIN instead when the cluster had records among the n counted,
-       and the pass is programmed valid when it had none. FUSE_STATUS shows
-       these outcomes as `Results`_ gives them. A reset after that answer
-       leaves the pass valid, and LCH_COMMIT to the cluster is refused with
-       ERR_LINK while its link is down. If the link is ready again when
-       LCH_COMMIT is sent, the cluster accepts it. Its collars hold no
-       enabled spare, because the reset cleared them and neither a run nor
-       an UPDATE can write them during a pass, so MG_COMMIT commits
-       nothing there, and the commit records no error. The loss shows only
-       in the cluster's LINK_FAULT bit and the ERR_LINK that the reset
-       records, and the cluster's collars stay busy until its repairs are
+       and the pass is programmed valid when it had none. A reset after
+       that answer also leaves the pass valid, and LCH_COMMIT to the
+       cluster is refused with ERR_LINK while its link is down. If the link
+       is ready again when LCH_COMMIT is sent, the cluster accepts it, but
+       its collars hold no enabled spare, because the reset cleared them
+       and neither a run nor an UPDATE can write them during a pass, so
+       MG_COMMIT commits nothing there. A reset that begins after the
+       count read-out has sent LCH_OPEN_NEW and before the cluster answers
+       LCH_COMMIT takes the link down inside the commit window, and so does
+       an earlier reset whose link is not ready by then, so
+       FUSE_STATUS.commit_lost is set. A pass programmed valid then ends
+       with error = 1, refused = 0 and ERR_LINK, whether its LCH_COMMIT was
+       refused or accepted, and the next boot loads it. FUSE_STATUS shows
+       every outcome as `Results`_ gives it. The cluster's collars stay busy until its repairs are
        loaded again and RELEASE is written. A reset that begins while a
        read-out's LCH_CLOSE commands are answered can give the outcome on
        either side.

@@ -331,12 +331,6 @@ Weaknesses found by reasoning
   (see boot with a second load), while the model's merge keeps the record.
   Only a hand-made fuse image can hold such a record, because the fuse
   controller writes records in key order.
-- **Pass over a cluster reset.** A cluster whose link restarts after the
-  second read-out of a program pass and is ready again before LCH_COMMIT
-  accepts the commit, which commits nothing there because the reset
-  cleared its collars. FUSE_STATUS then reports a successful pass, and the
-  loss shows only in LINK_FAULT and the ERR_LINK of the restart. The fuse
-  contents are right and load at the next boot.
 - **Stray UPDATE after a link loss.** When a link is lost while the hub's
   chain controller waits in the cycle before an UPDATE, the controller
   still sends LCH_UPDATE to that link port. The refused answer comes after

@@ -38,7 +38,10 @@ Unit and model tests
        tj_fuse against a chain and fuse array model and takes its expected records, also those
        decoded from a misread chain, in the order of the fuse model. Its registers run checks the
        refusal codes of PROGRAM in their order, an open APB or REGACC load among them, and that a
-       refused write opens no chain.
+       refused write opens no chain. Its commit_lost run drops one link for a few cycles during
+       the header pulses, after the second read-out and in the count read-out. The first two
+       passes must end with error, ERR_LINK and commit_lost while the pass is valid and committed
+       everywhere, the third must be refused with commit_lost, and the next PROGRAM clears the bit.
    * - tb_solver
      - About thirty hand-worked fail maps and a random cross-check against brute-force enumeration.
    * - tb_tap (eight runs)
