@@ -407,7 +407,7 @@ module tj_fuse_chain
       end
 
       // link watch
-      if (in_pass && ready_i != '1) begin
+      if (watch_o && ready_i != '1) begin
         link_lost_q <= 1'b1;
       end
       if (stray_bit) begin
