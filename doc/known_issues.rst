@@ -331,12 +331,6 @@ Weaknesses found by reasoning
   (see boot with a second load), while the model's merge keeps the record.
   Only a hand-made fuse image can hold such a record, because the fuse
   controller writes records in key order.
-- **Pass over a cluster reset.** A cluster whose link restarts after the
-  second read-out of a program pass and is ready again before LCH_COMMIT
-  accepts the commit, which commits nothing there because the reset
-  cleared its collars. FUSE_STATUS then reports a successful pass, and the
-  loss shows only in LINK_FAULT and the ERR_LINK of the restart. The fuse
-  contents are right and load at the next boot.
 - **Stuck enable in a paused boot load.** A first boot load keeps its pace,
   so at the top level boot_enable_pause1 checks that no data at all passes
   the stream rules at the boot's spacing, and the UPDATE fails. A paused
