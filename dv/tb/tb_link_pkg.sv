@@ -18,6 +18,7 @@ package tb_link_pkg;
   tb_beat_t down_log[MAX_CLUSTERS][$];
   tb_beat_t up_log[MAX_CLUSTERS][$];
   longint unsigned shift_log[MAX_CLUSTERS][$];  // cycles of downstream chain shifts
+  tb_beat_t hub_log[MAX_CLUSTERS][$];  // downstream beats on the hub's pins, cluster reset or not
   bit record = 1;
 
   function automatic void clear_logs();
@@ -25,6 +26,7 @@ package tb_link_pkg;
       down_log[c].delete();
       up_log[c].delete();
       shift_log[c].delete();
+      hub_log[c].delete();
     end
   endfunction
 
@@ -94,6 +96,12 @@ package tb_link_pkg;
   longint unsigned syncs_at[MAX_CLUSTERS][$];
 
   function automatic void hub_sent(int cluster, longint unsigned cycle, link_beat_t beat);
+    if (record) begin
+      tb_beat_t entry;
+      entry.cycle = cycle;
+      entry.beat = beat;
+      hub_log[cluster].push_back(entry);
+    end
     if (opcode_of(beat) == int'(DN_ABORT)) aborts_at[cluster].push_back(cycle);
     if (opcode_of(beat) != int'(DN_SYNC)) return;
     syncs_at[cluster].push_back(cycle);
