@@ -222,7 +222,7 @@ class tb_fuse_test extends tb_test;
 
     tj_fuse_model::encode(records, stream);
     program_pass(status);
-    env.check(status[1] && !status[2] && !status[3] && int'(status[6:4]) == passes_before &&
+    env.check(status[1] && !status[2] && !status[3] && !status[29] && int'(status[6:4]) == passes_before &&
               int'(status[15:8]) == (records.size() > 255 ? 255 : records.size()) && int'(status[28:16]) == start,
               $sformatf("%s: FUSE_STATUS 0x%08h, expected a finished pass after %0d passes with %0d records at bit %0d",
                         when, status, passes_before, records.size(), start));

@@ -495,6 +495,7 @@ endclass
 // FUSE PASS MEETING RESETS
 class tb_meet_fuse_test extends tb_fuse_test;
   localparam int PULSE = 20;
+  localparam int FUSE_COMMIT_LOST = 29;  // FUSE_STATUS bit
   int target;  // cluster that gets reset
   tj_fuse_record_t records[$];
   int start;  // first bit of the pass
@@ -555,6 +556,18 @@ class tb_meet_fuse_test extends tb_fuse_test;
       if (seen[k].op == int'(DN_CHAIN)) begin
         dn_chain_t command = dn_chain_t'(seen[k].payload[$bits(dn_chain_t)-1:0]);
         if (command.cmd == cmd) cycles.push_back(seen[k].cycle - longint'(env.stages_down(cluster)));
+      end
+  endfunction
+
+  // Chain commands as they leave the hub's pins, also while the cluster is in reset.
+  function void hub_commands(int cluster, link_chain_e cmd, ref longint unsigned cycles[$]);
+    tb_link_pkg::tb_message_t seen[$];
+    cycles.delete();
+    tb_link_pkg::messages(tb_link_pkg::hub_log[cluster], seen);
+    foreach (seen[k])
+      if (seen[k].op == int'(DN_CHAIN)) begin
+        dn_chain_t command = dn_chain_t'(seen[k].payload[$bits(dn_chain_t)-1:0]);
+        if (command.cmd == cmd) cycles.push_back(seen[k].cycle);
       end
   endfunction
 
@@ -635,11 +648,12 @@ class tb_meet_fuse_test extends tb_fuse_test;
     check_pulses(start, stream, from, when);
   endfunction
 
-  function void check_status(bit [31:0] status, bit error, bit refused, int count, string when);
-    env.check(status[1] && status[2] == error && status[3] == refused && int'(status[6:4]) == passes_before &&
-              int'(status[28:16]) == start && (count < 0 || int'(status[15:8]) == count),
-              $sformatf("%s: FUSE_STATUS 0x%08h, expected done, error %0d, refused %0d, %0d passes, next free bit %0d%s",
-                        when, status, error, refused, passes_before, start,
+  function void check_status(bit [31:0] status, bit error, bit refused, bit commit_lost, int count, string when);
+    env.check(status[1] && status[2] == error && status[3] == refused && status[FUSE_COMMIT_LOST] == commit_lost &&
+              int'(status[6:4]) == passes_before && int'(status[28:16]) == start &&
+              (count < 0 || int'(status[15:8]) == count),
+              $sformatf("%s: FUSE_STATUS 0x%08h, expected done, error %0d, refused %0d, commit_lost %0d, %0d passes, next free bit %0d%s",
+                        when, status, error, refused, commit_lost, passes_before, start,
                         count < 0 ? "" : $sformatf(", %0d records", count)));
   endfunction
 
@@ -898,7 +912,16 @@ class test_meet_cluster_reset_pass extends tb_meet_fuse_test;
         env.check(opens.size() >= 1 && opens[0] >= tb_link_pkg::ready_since[target] + 4,
                   $sformatf("count read-out opened cluster %0d in cycle %0d, its link was ready from cycle %0d",
                             target, opens.size() ? opens[0] : 0, tb_link_pkg::ready_since[target]));
-        check_status(status, 0, 0, others.size(), "reset in the walk");
+
+        // commit_lost stays clear only if no LCH_OPEN_NEW of the read-out left before the link was back
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          longint unsigned sent[$];
+          hub_commands(c, LCH_OPEN_NEW, sent);
+          env.check(sent.size() != 0 && sent[0] >= tb_link_pkg::ready_since[target] + 4,
+                    $sformatf("count read-out opened cluster %0d in cycle %0d, the link of cluster %0d was ready from cycle %0d",
+                              c, sent.size() ? sent[0] : 0, target, tb_link_pkg::ready_since[target]));
+        end
+        check_status(status, 0, 0, 0, others.size(), "reset in the walk");
         pass_stream(others.size(), others, 0, stream);
         check_written(stream, "reset in the walk");
         env.check(store.passes[$].valid, "the pass does not decode as valid");
@@ -910,7 +933,7 @@ class test_meet_cluster_reset_pass extends tb_meet_fuse_test;
       "count": begin
         chain_commands(target, LCH_CLOSE, closes);
         env.check(closes.size() == 0 || closes[0] > reset_at, "the cluster was reset after the count read-out");
-        check_status(status, 1, 1, -1, "reset in the count read-out");
+        check_status(status, 1, 1, 1, -1, "reset in the count read-out");
         env.check(tb_fuse_pkg::pulses_between(from, cycle) == 0 && tb_fuse_pkg::contents == held,
                   "bits blown by a pass refused in its count read-out");
         check_error(ERR_LINK, "a cluster reset in the count read-out");
@@ -922,7 +945,7 @@ class test_meet_cluster_reset_pass extends tb_meet_fuse_test;
         commit_all();
       end
       "header": begin
-        check_status(status, 1, 0, counted, "reset in the header");
+        check_status(status, 1, 0, 1, counted, "reset in the header");
         pass_stream(counted, others, 1, stream);
         check_written(stream, "reset in the header");
         check_error(ERR_CHAIN, "a cluster reset in the header, link up again");
@@ -934,7 +957,7 @@ class test_meet_cluster_reset_pass extends tb_meet_fuse_test;
         chain_answers(target, LCH_CLOSE, closes);
         env.check(closes.size() < 2 || closes[1] > reset_at,
                   "the second read-out was closed before the reset, so the case cannot be made");
-        check_status(status, 1, 0, counted, "reset in the records");
+        check_status(status, 1, 0, 1, counted, "reset in the records");
         for (int k = 0; k <= counted && prefix < 0; k++) begin
           tj_fuse_record_t written[$];
           bit candidate[$];
@@ -957,7 +980,7 @@ class test_meet_cluster_reset_pass extends tb_meet_fuse_test;
         check_uncommitted(other, 1, "pass cut in the records");
       end
       "closed": begin
-        check_status(status, 1, 0, counted, "reset after the second read-out");
+        check_status(status, 1, 0, 1, counted, "reset after the second read-out");
         pass_stream(counted, records, 0, stream);
         check_written(stream, "reset after the second read-out");
         env.check(store.passes[$].valid, "the pass does not decode as valid");
