@@ -279,6 +279,18 @@ real-power check at the collars runs in every test.
      - small
      - Chain loads through no-spare pad segments with L + 16 not a multiple of 32, the program copy
        after a cluster reset, injected unexpected and cut-off messages in both directions.
+   * - chain_update_link_lost
+     - small, small_full
+     - An APB load of one cluster and its UPDATE write, with a reset of that cluster alone placed
+       so that its UP_HELLO reaches the hub at every offset from 10 cycles before the cycle in which
+       LCH_UPDATE leaves the hub to 6 cycles after its answer, one trial per offset in one
+       simulation. The offsets are measured from the logs and must all be reached. Each trial must
+       end as a finished update (no PSLVERR, ports loaded), a refusal with PSLVERR and ERR_LINK, or
+       an UPDATE that finds no chain open once the link is back, as the timing seen at the hub's
+       pins decides. At the hub's pins no chain command may leave for that cluster from the fourth
+       cycle after its UP_HELLO until four cycles after the UP_READY that brings the link back, and
+       an LCH_UPDATE that had not left by then must never leave. The outcome of every offset is
+       printed.
    * - link_timeout
      - small, small_full
      - One cluster held in reset for three answer time-outs while APB reads its RESULT during a run
@@ -351,6 +363,15 @@ real-power check at the collars runs in every test.
        loaded spares in cluster 0 and the model's elsewhere. A PROGRAM written after the UPDATE
        must then program the model's records, with RELEASE written during the pass. A chain
        opened over REGACC refuses START from APB and from REGACC until it is closed.
+   * - fuse_commit_lost
+     - small_full
+     - A wafer-sort run that leaves new spares in both clusters, then PROGRAM, with one cluster
+       that holds records reset alone after the second read-out's LCH_CLOSE answers reach the hub
+       and its link ready again before LCH_COMMIT leaves for it, at 0 and 4 stages. The test checks
+       that timing from the link logs and fails when the reset missed it. FUSE_STATUS must show
+       done, error and commit_lost without refused, ERROR must hold ERR_LINK, the array must hold
+       the pass valid and decode to the model's records, and a reboot must give every repair
+       register the model's merge of the valid passes.
    * - meet_hub_reset_pass, meet_cluster_reset_pass, meet_program_first
      - small_full
      - Resets of one domain during a program pass, at 0 and 4 stages. The hub is reset inside a
@@ -365,7 +386,9 @@ real-power check at the collars runs in every test.
        records, zero records and the complement CRC, with ERR_CHAIN. In the records it must hold
        the header, a prefix of the records, zero records and the complement CRC, with ERR_LINK.
        Held from the answer to the second LCH_CLOSE to the end, the pass must be valid and its
-       LCH_COMMIT refused with ERR_LINK. Every case checks FUSE_STATUS, the pulses, the repair
+       LCH_COMMIT refused with ERR_LINK. FUSE_STATUS.commit_lost must be set in every case but the
+       walk, where the test also checks that no LCH_OPEN_NEW left before the link was back. Every
+       case checks FUSE_STATUS, the pulses, the repair
        ports, the committed flags and a reboot. PROGRAM with its setup phase in the first cycle
        after a chip reset and after a hub reset alone must get PSLVERR and ERR_BUSY and leave
        the boot and FUSE_STATUS untouched.

@@ -32,6 +32,7 @@ package tb_tests_pkg;
 `include "tb_tests_enable_pause.svh"
 `include "tb_tests_abort_copy.svh"
 `include "tb_tests_pause.svh"
+`include "tb_tests_link_lost.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -62,6 +63,8 @@ package tb_tests_pkg;
       test = create_abort_copy_test(name);
       if (test != null) return test;
       test = create_pause_test(name);
+      if (test != null) return test;
+      test = create_link_lost_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
