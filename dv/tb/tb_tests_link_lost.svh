@@ -399,6 +399,8 @@ class test_chain_update_link_lost extends tb_link_test;
     bit finished = 0;
     bit [31:0] ctrl;
     bit [31:0] word;
+    bit chain_before;
+    bit chain_after;
     int waits;
     int losses;
     longint unsigned write_at;
@@ -415,6 +417,8 @@ class test_chain_update_link_lost extends tb_link_test;
 
     open_and_shift();
     env.check(ports_clear(), $sformatf("%s: repair ports not clear before the UPDATE", what));
+    env.apb.read(REG_LINK_STATUS + 16'(4 * cluster), word);
+    chain_before = word[3];
     losses = tb_link_pkg::link_losses[cluster];
 
     // UPDATE write and reset, each at its own cycle
@@ -469,6 +473,8 @@ class test_chain_update_link_lost extends tb_link_test;
       after_hello = {after_hello, $sformatf(" %0d:%0d", achieved, departed - hello)};
 
     // outcome
+    env.apb.read(REG_LINK_STATUS + 16'(4 * cluster), word);
+    chain_after = word[3];
     env.apb.read(REG_CHAIN_CTRL, ctrl);
     env.apb.read(REG_ERROR, word);
     env.check(waits <= wait_limit, $sformatf("%s: UPDATE write took %0d wait states", what, waits));
@@ -492,8 +498,18 @@ class test_chain_update_link_lost extends tb_link_test;
                 $sformatf("%s: no LCH_UPDATE left and no PSLVERR, CHAIN_CTRL 0x%08h, link back in %0d, write done in %0d",
                           what, ctrl, ready_at, done_at));
     end
-    $display("[%0d] %s: write at %0d, LCH_UPDATE %0d, answer %0d, UP_HELLO %0d, UP_READY %0d, PSLVERR %0d, %0d waits, CHAIN_CTRL 0x%08h: %s",
-             cycle, what, write_at, departed, replied, hello, ready_at, slverr, waits, ctrl, outcome);
+
+    // LINK_STATUS.chain_error follows the answer to an UPDATE the port took, refused ones included,
+    // and CHAIN_CTRL.error reads 1 after a refusal only for such an UPDATE
+    if (outcome == "update")
+      env.check(!chain_after, $sformatf("%s: LINK_STATUS chain_error set after a finished UPDATE", what));
+    else if (outcome == "refused")
+      env.check(chain_after == (ctrl[2] ? 1'b1 : chain_before),
+                $sformatf("%s: LINK_STATUS chain_error %0d after a refusal with CHAIN_CTRL.error %0d, %0d before it",
+                          what, chain_after, ctrl[2], chain_before));
+    $display("[%0d] %s: write at %0d, LCH_UPDATE %0d, answer %0d, UP_HELLO %0d, UP_READY %0d, PSLVERR %0d, %0d waits, CHAIN_CTRL 0x%08h, chain_error %0d to %0d: %s",
+             cycle, what, write_at, departed, replied, hello, ready_at, slverr, waits, ctrl, chain_before, chain_after,
+             outcome);
     env.apb.write(REG_ERROR, 32'h0);
   endtask
 endclass
