@@ -181,6 +181,8 @@ class test_chain_update_link_lost extends tb_link_test;
     int counts[string];
     string text;
 
+    // every offset runs, so one failure does not hide the outcome of the others
+    stop_at_failure = 0;
     process::self().srandom(env.seed);
     cluster = $urandom_range(N_CLUSTERS - 1);
     random_load();
