@@ -288,6 +288,22 @@ class test_chain_update_link_lost extends tb_link_test;
                                              word));
   endtask
 
+  // An UPDATE of an all-zero load clears LINK_STATUS chain_error and leaves the ports clear, so
+  // every trial starts from chain_error 0 and a wrong setting shows in that trial.
+  task clear_chain_error(string what);
+    bit [31:0] word;
+    env.apb.read(REG_LINK_STATUS + 16'(4 * cluster), word);
+    if (!word[3]) return;
+    env.chain_command(cluster, 2);
+    for (int k = 0; k < in_stream.size(); k += 32) env.chain_command(cluster, -1, 32'h0);
+    env.chain_command(cluster, 4);
+    env.apb.read(REG_CHAIN_CTRL, word);
+    env.check(!word[1] && !word[2], $sformatf("%s: CHAIN_CTRL 0x%08h after an all-zero load", what, word));
+    env.apb.read(REG_LINK_STATUS + 16'(4 * cluster), word);
+    env.check(!word[3], $sformatf("%s: LINK_STATUS 0x%04h, chain_error still set after an all-zero load", what,
+                                  word[15:0]));
+  endtask
+
   // DN_CHAIN messages on the hub's pins since the logs were cleared.
   function void hub_chain(ref longint unsigned cycles[$], ref link_chain_e commands[$]);
     tb_link_pkg::tb_message_t seen[$];
@@ -417,6 +433,7 @@ class test_chain_update_link_lost extends tb_link_test;
     up_chain_t reply;
     string what = $sformatf("offset %0d", offset);
 
+    clear_chain_error(what);
     open_and_shift();
     env.check(ports_clear(), $sformatf("%s: repair ports not clear before the UPDATE", what));
     env.apb.read(REG_LINK_STATUS + 16'(4 * cluster), word);
