@@ -289,7 +289,9 @@ real-power check at the collars runs in every test.
        an UPDATE that finds no chain open once the link is back, as the timing seen at the hub's
        pins decides. At the hub's pins no chain command may leave for that cluster from the fourth
        cycle after its UP_HELLO until four cycles after the UP_READY that brings the link back, and
-       an LCH_UPDATE that had not left by then must never leave. The outcome of every offset is
+       an LCH_UPDATE that had not left by then must never leave. Every trial starts with
+       LINK_STATUS chain_error clear, and after a refusal chain_error must be set exactly when
+       CHAIN_CTRL.error shows that the port took the UPDATE. The outcome of every offset is
        printed.
    * - link_timeout
      - small, small_full

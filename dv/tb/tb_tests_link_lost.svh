@@ -156,7 +156,9 @@ endclass
 // finished update, as a refusal with PSLVERR and ERR_LINK, or, with the link back before the
 // write is taken, as an UPDATE with no chain open. No chain command may leave the hub for that
 // cluster from the fourth cycle after the UP_HELLO until four cycles after the UP_READY that
-// brings the link back, and an LCH_UPDATE that had not left by then must never leave.
+// brings the link back, and an LCH_UPDATE that had not left by then must never leave. After a
+// refusal, LINK_STATUS chain_error must be set exactly when CHAIN_CTRL.error shows that the port
+// took the UPDATE.
 class test_chain_update_link_lost extends tb_link_test;
   localparam int RESET_CYCLES = 3;
   localparam int LEAD = 40;  // cycles from the edge that places the UPDATE write to its setup phase
