@@ -382,4 +382,11 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-None. ``dv/tests/cases/known_failures.list`` lists no test.
+- **chain_update_link_lost, chain_update_link_lost_s4.** When a cluster's
+  UP_HELLO reaches the hub four cycles before the LCH_UPDATE of an APB
+  load would leave, no UPDATE leaves and the write ends with PSLVERR and
+  ERR_LINK with CHAIN_CTRL.error 0, as for a command the port has not
+  taken, but LINK_STATUS chain_error is set. An UPDATE that is not sent
+  must leave chain_error as it was. Without the held-back chain commands
+  the same happens with the UP_HELLO four to six cycles ahead. Every other
+  offset of the sweep gives the outcome the specification gives.
