@@ -551,9 +551,10 @@ group's UP_DONE (see `Link start and resets`_).
 
 A chain command of the loader, the fuse controller or the APB chain
 controller is handed to the cluster's link port only in a cycle in which
-that link is ready. A command due in a cycle in which the link is not
-ready is not sent, not even once the link is ready again, and the cluster
-sees nothing of it. The hub answers it to its owner as refused two cycles
+that link is ready and the port is not acting on an UP_HELLO or the answer
+time-out. A command due in any other cycle, the cycle of that UP_HELLO or
+time-out included, is not sent, not even once the link is ready again, and
+the cluster sees nothing of it. The hub answers it to its owner as refused two cycles
 later, when the port would have refused it, so each owner sees exactly
 what it sees for any other refused command. This covers a link lost in the
 cycle before a command would leave, such as the UPDATE that follows the

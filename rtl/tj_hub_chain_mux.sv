@@ -42,10 +42,11 @@ module tj_hub_chain_mux (
     end
   end
 
-  assign link.cmd_req = owner_req && link.ready;
+  assign link.cmd_req = owner_req && link.accept;
 
   // REFUSAL
-  // A command for a link that is not ready never reaches the port. It is
+  // A command in a cycle the port does not accept (link not ready, or the
+  // port acting on an UP_HELLO or a time-out) never reaches the port. It is
   // answered as refused here, busy for one cycle and acknowledged in the
   // next, which is when the port would have refused it.
   logic refuse_wait_q;
@@ -56,7 +57,7 @@ module tj_hub_chain_mux (
       refuse_wait_q <= 1'b0;
       refuse_ack_q  <= 1'b0;
     end else begin
-      refuse_wait_q <= owner_req && !link.ready;
+      refuse_wait_q <= owner_req && !link.accept;
       refuse_ack_q  <= refuse_wait_q;
     end
   end
@@ -74,6 +75,7 @@ module tj_hub_chain_mux (
   assign cmd_marker_ok        = link.cmd_marker_ok && !refuse_ack_q;
 
   assign boot.ready           = link.ready;
+  assign boot.accept          = link.accept;
   assign boot.cmd_busy        = cmd_busy || !boot_sel_i;
   assign boot.cmd_ack         = cmd_ack && boot_sel_i;
   assign boot.cmd_refused     = cmd_refused;
@@ -82,6 +84,7 @@ module tj_hub_chain_mux (
   assign boot.out_data        = link.out_data;
 
   assign fuse.ready           = link.ready;
+  assign fuse.accept          = link.accept;
   assign fuse.cmd_busy        = cmd_busy || !fuse_sel_i || boot_sel_i;
   assign fuse.cmd_ack         = cmd_ack && fuse_sel_i && !boot_sel_i;
   assign fuse.cmd_refused     = cmd_refused;
@@ -90,6 +93,7 @@ module tj_hub_chain_mux (
   assign fuse.out_data        = link.out_data;
 
   assign engine.ready         = link.ready;
+  assign engine.accept        = link.accept;
   assign engine.cmd_busy      = cmd_busy || !engine_sel;
   assign engine.cmd_ack       = cmd_ack && engine_sel;
   assign engine.cmd_refused   = cmd_refused;

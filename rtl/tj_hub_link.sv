@@ -469,6 +469,7 @@ module tj_hub_link
   assign chain.out_valid     = out_valid && ready;
   assign chain.out_data      = out_data;
   assign chain.ready         = ready;
+  assign chain.accept        = !lost;
 
   // ANSWER TIME-OUT
   // A cluster held in reset sends UP_HELLO only when its reset ends, so a

@@ -20,6 +20,7 @@ module fv_chainmux
     input logic                               link_out_valid,
     input logic                               link_out_data,
     input logic                               link_ready,
+    input logic                               link_accept,
     output logic                              pending        // a command waits, at the port or held back
 );
 
@@ -74,6 +75,7 @@ module fv_chainmux
   assign link.out_valid = link_out_valid;
   assign link.out_data = link_out_data;
   assign link.ready = link_ready;
+  assign link.accept = link_accept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -98,7 +100,7 @@ module fv_chainmux
     if (!rst_n) begin
       held_q <= '0;
     end else begin
-      held_q <= {held_q[0], (cmd_req & owner) != '0 && !link_ready};
+      held_q <= {held_q[0], (cmd_req & owner) != '0 && !link_accept};
     end
   end
 
@@ -143,6 +145,7 @@ module fv_chainmux
       assume (!cmd_req[p] || !busy[p]);
     end
     assume (!link_ack || waiting_q);
+    assume (!link_accept || link_ready);
     if (!init_q && pending) begin
       assume (owner == owner_q);
     end
@@ -153,7 +156,7 @@ module fv_chainmux
     if (!init_q) begin
       a_one_answer : assert ((ack & (ack - 3'd1)) == '0 && (out_valid & (out_valid - 3'd1)) == '0);
       a_only_owner : assert (((busy | owner) == 3'b111) && (ack & ~owner) == '0 && (out_valid & ~owner) == '0);
-      a_owner_request : assert (link.cmd_req == (|(cmd_req & owner) && link_ready) &&
+      a_owner_request : assert (link.cmd_req == (|(cmd_req & owner) && link_accept) &&
                                 link.shift == |(shift & owner));
       a_owner_data : assert (!link.shift || link.shift_data == |(shift_data & owner));
       a_ready_only : assert (!link.cmd_req || link_ready);
@@ -176,6 +179,8 @@ module fv_chainmux
     s_request_free :
     assert property (@(posedge clk) disable iff (!rst_n) cmd_req[p] |-> !busy[p]);
   end
+  s_accept_ready :
+  assert property (@(posedge clk) link_accept |-> link_ready);
   s_answer_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) link_ack |-> waiting_q);
   s_owner_held :
@@ -186,7 +191,7 @@ module fv_chainmux
   s_only_owner :
   assert property (@(posedge clk) (busy | owner) == 3'b111 && (ack & ~owner) == '0 && (out_valid & ~owner) == '0);
   s_owner_request :
-  assert property (@(posedge clk) link.cmd_req == (|(cmd_req & owner) && link_ready) && link.shift == |(shift & owner));
+  assert property (@(posedge clk) link.cmd_req == (|(cmd_req & owner) && link_accept) && link.shift == |(shift & owner));
   s_owner_data :
   assert property (@(posedge clk) link.shift |-> link.shift_data == |(shift_data & owner));
   s_ready_only :

@@ -207,6 +207,7 @@ module tb_formal;
   logic link_out_valid;
   logic link_out_data;
   logic link_ready;
+  logic link_accept;
   logic mux_pending;
 
   fv_chainmux u_mux (
@@ -226,6 +227,7 @@ module tb_formal;
       .link_out_valid(link_out_valid),
       .link_out_data (link_out_data),
       .link_ready    (link_ready),
+      .link_accept   (link_accept),
       .pending       (mux_pending)
   );
 
@@ -240,6 +242,7 @@ module tb_formal;
       if ($urandom_range(0, 7) == 0) begin
         link_ready = !link_ready;
       end
+      link_accept = link_ready && $urandom_range(0, 15) != 0;
       link_ack = u_mux.waiting_q && $urandom_range(0, 3) == 0;
       link_out_valid = 1'($urandom);
       link_out_data = 1'($urandom);
@@ -386,6 +389,7 @@ module tb_formal;
     link_out_valid = 1'b0;
     link_out_data = 1'b0;
     link_ready = 1'b1;
+    link_accept = 1'b1;
     src_rst_n = 1'b0;
     dst_rst_n = 1'b0;
     src_valid = 1'b0;
