@@ -22,7 +22,7 @@ module tj_fuse
     input  type_entry_t            [TYPES-1:0] type_table_i,
     input  logic                               run_busy_i,
     input  logic                               boot_busy_i,
-    input  logic                               chain_open_i,
+    input  logic                   [N_CLUSTERS-1:0] chain_open_i,  // per cluster: an APB or REGACC load is open
     input  logic                   [     63:0] boot_status_i,
     output logic                               busy_o,
     output logic                               err_valid_o,
@@ -131,7 +131,7 @@ module tj_fuse
       .run_busy_i      (run_busy_i),
       .boot_busy_i     (boot_busy_i),
       .links_ready_i   (ready == '1),
-      .chain_open_i    (chain_open_i),
+      .chain_open_i    (chain_open_i != '0),
       .boot_status_i   (boot_status_i),
       .start_o         (start),
       .pulse_width_o   (pulse_width),

@@ -265,7 +265,7 @@ module tj_top
         .type_table_i (type_table),
         .run_busy_i   (sched_bus.busy),
         .boot_busy_i  (boot_busy),
-        .chain_open_i (chain_open != '0),
+        .chain_open_i (chain_open),
         .boot_status_i(boot_status),
         .busy_o       (fuse_busy),
         .err_valid_o  (err_valid[ERR_FUSE]),

@@ -213,7 +213,7 @@ bind tj_fuse tj_fuse_chk #(
     .fuse_paddr_o   (fuse_paddr_o),
     .pulse_width    (pulse_width),
     .busy_o         (busy_o),
-    .chain_open_i   (chain_open_i),
+    .chain_open_i   (chain_open_i != '0),
     .armed          (armed),
     .chain_marker_ok(chain_marker_ok),
     .chain_link_lost(chain_link_lost),

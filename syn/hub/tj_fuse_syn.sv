@@ -52,7 +52,7 @@ module tj_fuse_syn
     input  type_entry_t [TYPES-1:0] type_table_i,
     input  logic                    run_busy_i,
     input  logic                    boot_busy_i,
-    input  logic                    chain_open_i,
+    input  logic        [N_CLUSTERS-1:0] chain_open_i,
     input  logic        [     63:0] boot_status_i,
     output logic                    busy_o,
     output logic                    err_valid_o,
