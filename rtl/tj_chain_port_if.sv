@@ -20,16 +20,15 @@ interface tj_chain_port_if;
 
   // LINK STATE
   logic                   ready;  // link up; commands and shifts are carried
-  logic                   accept;  // the port takes a command this cycle: ready, and no loss acted on
 
   modport master(
       output cmd_req, output cmd, output cmd_length, input cmd_busy, input cmd_ack, input cmd_refused,
       input cmd_marker_ok, output release_req, output shift, output shift_data, input out_valid,
-      input out_data, input ready, input accept
+      input out_data, input ready
   );
   modport link(
       input cmd_req, input cmd, input cmd_length, output cmd_busy, output cmd_ack, output cmd_refused,
       output cmd_marker_ok, input release_req, input shift, input shift_data, output out_valid,
-      output out_data, output ready, output accept
+      output out_data, output ready
   );
 endinterface

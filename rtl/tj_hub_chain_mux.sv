@@ -7,7 +7,8 @@ module tj_hub_chain_mux (
           tj_chain_port_if.link   boot,
           tj_chain_port_if.link   fuse,
           tj_chain_port_if.link   engine,
-          tj_chain_port_if.master link
+          tj_chain_port_if.master link,
+    input logic                   link_accept_i  // the link port takes a command this cycle
 );
 
   logic engine_sel;
@@ -42,7 +43,7 @@ module tj_hub_chain_mux (
     end
   end
 
-  assign link.cmd_req = owner_req && link.accept;
+  assign link.cmd_req = owner_req && link_accept_i;
 
   // REFUSAL
   // A command in a cycle the port does not accept (link not ready, or the
@@ -57,7 +58,7 @@ module tj_hub_chain_mux (
       refuse_wait_q <= 1'b0;
       refuse_ack_q  <= 1'b0;
     end else begin
-      refuse_wait_q <= owner_req && !link.accept;
+      refuse_wait_q <= owner_req && !link_accept_i;
       refuse_ack_q  <= refuse_wait_q;
     end
   end
@@ -75,7 +76,6 @@ module tj_hub_chain_mux (
   assign cmd_marker_ok        = link.cmd_marker_ok && !refuse_ack_q;
 
   assign boot.ready           = link.ready;
-  assign boot.accept          = link.accept;
   assign boot.cmd_busy        = cmd_busy || !boot_sel_i;
   assign boot.cmd_ack         = cmd_ack && boot_sel_i;
   assign boot.cmd_refused     = cmd_refused;
@@ -84,7 +84,6 @@ module tj_hub_chain_mux (
   assign boot.out_data        = link.out_data;
 
   assign fuse.ready           = link.ready;
-  assign fuse.accept          = link.accept;
   assign fuse.cmd_busy        = cmd_busy || !fuse_sel_i || boot_sel_i;
   assign fuse.cmd_ack         = cmd_ack && fuse_sel_i && !boot_sel_i;
   assign fuse.cmd_refused     = cmd_refused;
@@ -93,7 +92,6 @@ module tj_hub_chain_mux (
   assign fuse.out_data        = link.out_data;
 
   assign engine.ready         = link.ready;
-  assign engine.accept        = link.accept;
   assign engine.cmd_busy      = cmd_busy || !engine_sel;
   assign engine.cmd_ack       = cmd_ack && engine_sel;
   assign engine.cmd_refused   = cmd_refused;

@@ -3,27 +3,28 @@ module tj_hub_link
   import tj_pkg::*;
   import tj_hub_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input logic clk,
+    input logic rst_n,
     // link pins
-    output logic                 [LINK_VALID_W-1:0] dn_valid_o,
-    output logic                 [  LINK_PIN_W-1:0] dn_data_o,
-    input  logic                 [LINK_VALID_W-1:0] up_valid_i,
-    input  logic                 [  LINK_PIN_W-1:0] up_data_i,
+    output logic [LINK_VALID_W-1:0] dn_valid_o,
+    output logic [LINK_PIN_W-1:0] dn_data_o,
+    input logic [LINK_VALID_W-1:0] up_valid_i,
+    input logic [LINK_PIN_W-1:0] up_data_i,
     // scheduler, program and chain
-           tj_launch_if.cluster                     launch,
-           tj_prog_if.march                         prog,
-           tj_chain_port_if.link                    chain,
-    input  logic                                    release_i,     // CTRL.RELEASE, one cycle
+    tj_launch_if.cluster launch,
+    tj_prog_if.march prog,
+    tj_chain_port_if.link chain,
+    output logic chain_accept_o,  // the chain port takes a command this cycle
+    input logic release_i,  // CTRL.RELEASE, one cycle
     // diagnosis words
-    output logic                                    diag_valid_o,
-    output logic                 [   MEM_IDX_W-1:0] diag_mem_o,
-    output section_e                                diag_phase_o,
-    output logic                 [      ADDR_W-1:0] diag_addr_o,
-    output logic                 [      DATA_W-1:0] diag_vec_o,
+    output logic diag_valid_o,
+    output logic [MEM_IDX_W-1:0] diag_mem_o,
+    output section_e diag_phase_o,
+    output logic [ADDR_W-1:0] diag_addr_o,
+    output logic [DATA_W-1:0] diag_vec_o,
     // status
-    output net_status_t                             status_o,
-    output logic                                    error_o        // one cycle, record ERR_LINK
+    output net_status_t status_o,
+    output logic error_o  // one cycle, record ERR_LINK
 );
 
   localparam int DRAIN_W = $clog2(LINK_DRAIN + 1);
@@ -469,7 +470,7 @@ module tj_hub_link
   assign chain.out_valid     = out_valid && ready;
   assign chain.out_data      = out_data;
   assign chain.ready         = ready;
-  assign chain.accept        = !lost;
+  assign chain_accept_o      = !lost;
 
   // ANSWER TIME-OUT
   // A cluster held in reset sends UP_HELLO only when its reset ends, so a

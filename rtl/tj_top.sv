@@ -89,6 +89,7 @@ module tj_top
   logic [N_CLUSTERS-1:0] link_error;
   logic chain_taken;
   logic [N_CLUSTERS-1:0] chain_open;
+  logic [N_CLUSTERS-1:0] chain_accept;
 
   // Diagnosis words of every cluster
   logic [N_CLUSTERS-1:0] diag_valid;
@@ -175,34 +176,36 @@ module tj_top
     );
 
     tj_hub_chain_mux u_chain_mux (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .boot_sel_i(boot_busy),
-        .fuse_sel_i(fuse_busy),
-        .boot      (boot_port[c]),
-        .fuse      (fuse_port[c]),
-        .engine    (engine_port[c]),
-        .link      (link_port[c])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .boot_sel_i   (boot_busy),
+        .fuse_sel_i   (fuse_busy),
+        .boot         (boot_port[c]),
+        .fuse         (fuse_port[c]),
+        .engine       (engine_port[c]),
+        .link         (link_port[c]),
+        .link_accept_i(chain_accept[c])
     );
 
     tj_hub_link u_link (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .dn_valid_o  (link_dn_valid[c]),
-        .dn_data_o   (link_dn_data[c]),
-        .up_valid_i  (link_up_valid[c]),
-        .up_data_i   (link_up_data[c]),
-        .launch      (launch_bus[c]),
-        .prog        (prog_bus),
-        .chain       (link_port[c]),
-        .release_i   (release_send),
-        .diag_valid_o(diag_valid[c]),
-        .diag_mem_o  (diag_mem[c]),
-        .diag_phase_o(diag_phase[c]),
-        .diag_addr_o (diag_addr[c]),
-        .diag_vec_o  (diag_vec[c]),
-        .status_o    (link_status[c]),
-        .error_o     (link_error[c])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .dn_valid_o    (link_dn_valid[c]),
+        .dn_data_o     (link_dn_data[c]),
+        .up_valid_i    (link_up_valid[c]),
+        .up_data_i     (link_up_data[c]),
+        .launch        (launch_bus[c]),
+        .prog          (prog_bus),
+        .chain         (link_port[c]),
+        .chain_accept_o(chain_accept[c]),
+        .release_i     (release_send),
+        .diag_valid_o  (diag_valid[c]),
+        .diag_mem_o    (diag_mem[c]),
+        .diag_phase_o  (diag_phase[c]),
+        .diag_addr_o   (diag_addr[c]),
+        .diag_vec_o    (diag_vec[c]),
+        .status_o      (link_status[c]),
+        .error_o       (link_error[c])
     );
   end
 

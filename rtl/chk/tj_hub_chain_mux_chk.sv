@@ -34,7 +34,7 @@ bind tj_hub_chain_mux tj_hub_chain_mux_chk u_hub_chain_mux_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .ready        (link.ready),
-    .accept       (link.accept),
+    .accept       (link_accept_i),
     .owner_req    (owner_req),
     .owner_cmd    (link.cmd),
     .link_req     (link.cmd_req),

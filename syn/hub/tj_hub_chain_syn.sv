@@ -68,7 +68,8 @@ module tj_hub_chain_syn
     output logic                          link_shift_data_o,
     input  logic                          link_out_valid_i,
     input  logic                          link_out_data_i,
-    input  logic                          link_ready_i
+    input  logic                          link_ready_i,
+    input  logic                          link_accept_i
 );
 
   tj_chain_if access ();
@@ -147,14 +148,15 @@ module tj_hub_chain_syn
   );
 
   tj_hub_chain_mux u_chain_mux (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .boot_sel_i(boot_sel_i),
-      .fuse_sel_i(fuse_sel_i),
-      .boot      (boot),
-      .fuse      (fuse),
-      .engine    (engine),
-      .link      (link)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .boot_sel_i   (boot_sel_i),
+      .fuse_sel_i   (fuse_sel_i),
+      .boot         (boot),
+      .fuse         (fuse),
+      .engine       (engine),
+      .link         (link),
+      .link_accept_i(link_accept_i)
   );
 
 endmodule

@@ -55,6 +55,7 @@ module tj_hub_link_syn
     output logic                          chain_out_valid_o,
     output logic                          chain_out_data_o,
     output logic                          chain_ready_o,
+    output logic                          chain_accept_o,
     input  logic                          release_i,
 
     // DIAGNOSIS AND STATUS
@@ -116,23 +117,24 @@ module tj_hub_link_syn
   assign chain_ready_o = chain.ready;
 
   tj_hub_link u_link (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .dn_valid_o  (dn_valid_o),
-      .dn_data_o   (dn_data_o),
-      .up_valid_i  (up_valid_i),
-      .up_data_i   (up_data_i),
-      .launch      (launch),
-      .prog        (prog),
-      .chain       (chain),
-      .release_i   (release_i),
-      .diag_valid_o(diag_valid_o),
-      .diag_mem_o  (diag_mem_o),
-      .diag_phase_o(diag_phase_o),
-      .diag_addr_o (diag_addr_o),
-      .diag_vec_o  (diag_vec_o),
-      .status_o    (status_o),
-      .error_o     (error_o)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dn_valid_o    (dn_valid_o),
+      .dn_data_o     (dn_data_o),
+      .up_valid_i    (up_valid_i),
+      .up_data_i     (up_data_i),
+      .launch        (launch),
+      .prog          (prog),
+      .chain         (chain),
+      .chain_accept_o(chain_accept_o),
+      .release_i     (release_i),
+      .diag_valid_o  (diag_valid_o),
+      .diag_mem_o    (diag_mem_o),
+      .diag_phase_o  (diag_phase_o),
+      .diag_addr_o   (diag_addr_o),
+      .diag_vec_o    (diag_vec_o),
+      .status_o      (status_o),
+      .error_o       (error_o)
   );
 
 endmodule

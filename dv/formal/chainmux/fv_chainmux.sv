@@ -2,26 +2,26 @@
 module fv_chainmux
   import tj_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               boot_sel,
-    input logic                               fuse_sel,
+    input logic clk,
+    input logic rst_n,
+    input logic boot_sel,
+    input logic fuse_sel,
     // owners: boot, fuse, engine
-    input logic        [2:0]                  cmd_req,
-    input link_chain_e [2:0]                  cmd,
-    input logic        [2:0][CHAIN_LEN_W-1:0] cmd_length,
-    input logic        [2:0]                  release_req,
-    input logic        [2:0]                  shift,
-    input logic        [2:0]                  shift_data,
+    input logic [2:0] cmd_req,
+    input link_chain_e [2:0] cmd,
+    input logic [2:0][CHAIN_LEN_W-1:0] cmd_length,
+    input logic [2:0] release_req,
+    input logic [2:0] shift,
+    input logic [2:0] shift_data,
     // link port
-    input logic                               link_ack,
-    input logic                               link_refused,
-    input logic                               link_marker_ok,
-    input logic                               link_out_valid,
-    input logic                               link_out_data,
-    input logic                               link_ready,
-    input logic                               link_accept,
-    output logic                              pending        // a command waits, at the port or held back
+    input logic link_ack,
+    input logic link_refused,
+    input logic link_marker_ok,
+    input logic link_out_valid,
+    input logic link_out_data,
+    input logic link_ready,
+    input logic link_accept,
+    output logic pending  // a command waits, at the port or held back
 );
 
   localparam int BOOT = 0;
@@ -32,14 +32,15 @@ module fv_chainmux
   tj_chain_port_if link ();
 
   tj_hub_chain_mux u_mux (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .boot_sel_i(boot_sel),
-      .fuse_sel_i(fuse_sel),
-      .boot      (port[BOOT]),
-      .fuse      (port[FUSE]),
-      .engine    (port[ENGINE]),
-      .link      (link)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .boot_sel_i   (boot_sel),
+      .fuse_sel_i   (fuse_sel),
+      .boot         (port[BOOT]),
+      .fuse         (port[FUSE]),
+      .engine       (port[ENGINE]),
+      .link         (link),
+      .link_accept_i(link_accept)
   );
 
   logic [2:0] busy;
@@ -75,7 +76,6 @@ module fv_chainmux
   assign link.out_valid = link_out_valid;
   assign link.out_data = link_out_data;
   assign link.ready = link_ready;
-  assign link.accept = link_accept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,16 +155,20 @@ module fv_chainmux
   always_comb begin
     if (!init_q) begin
       a_one_answer : assert ((ack & (ack - 3'd1)) == '0 && (out_valid & (out_valid - 3'd1)) == '0);
-      a_only_owner : assert (((busy | owner) == 3'b111) && (ack & ~owner) == '0 && (out_valid & ~owner) == '0);
-      a_owner_request : assert (link.cmd_req == (|(cmd_req & owner) && link_accept) &&
+      a_only_owner :
+      assert (((busy | owner) == 3'b111) && (ack & ~owner) == '0 && (out_valid & ~owner) == '0);
+      a_owner_request :
+      assert (link.cmd_req == (|(cmd_req & owner) && link_accept) &&
                                 link.shift == |(shift & owner));
       a_owner_data : assert (!link.shift || link.shift_data == |(shift_data & owner));
       a_ready_only : assert (!link.cmd_req || link_ready);
     end
     if (rst_n && !init_q) begin
-      a_answer_kept : assert (ack == (owner & {3{link_ack || held_q[1]}}) &&
+      a_answer_kept :
+      assert (ack == (owner & {3{link_ack || held_q[1]}}) &&
                               out_valid == (owner & {3{link_out_valid}}));
-      a_held_refused : assert (!held_q[1] || (refused & owner) == owner && (marker_ok & owner) == '0);
+      a_held_refused :
+      assert (!held_q[1] || (refused & owner) == owner && (marker_ok & owner) == '0);
       a_held_busy : assert (!held_q[0] || busy == 3'b111);
       a_issuer_answered : assert (!(link_ack || held_q[1]) || (issued_q & owner) != '0);
       a_single_issuer : assert ((issued_q & (issued_q - 3'd1)) == '0);
