@@ -109,8 +109,8 @@ passes is kept in the known-issues list, not here.
      - Layout runs unit by unit from one config and SDC.
      - make pnr, one layout per block as listed in the README's layout
        table, and top-wiring-min and top-wiring-full, which check that
-       tj_top holds no cell. pnr-cluster, with the analyzers as macros, has
-       not completed (see the known issues).
+       tj_top holds no cell. The cluster is laid out flat with stand-ins
+       for its analyzers, which are laid out alone (see the known issues).
    * - DR-9
      - With diagnosis on, early exit ends the array phase of an unrepairable
        memory, so the log misses later fails.

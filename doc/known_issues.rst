@@ -123,18 +123,11 @@ Checks bounded or outside CI
   to 69,918 cycles). A pass out of key order also makes its cluster late,
   and since its record is out of order again in the second load, that
   cluster fails the boot only after the second load.
-- **Cluster as a hierarchical block.** Verilating tj_cluster once as a
-  Verilator hierarchical block would make the full-size cost one cluster.
-  With Verilator 5.052 it does not work: the block's own run inherits
-  -fno-inline, which breaks modport resolution inside the block; it reads
-  the testbench's class packages, whose nonblocking assignments to virtual
-  interface signals are delays that a block refuses; and with those
-  sources removed by hand the top-level run still elaborated tj_cluster in
-  full at every position. We have not found why.
 - **Sweep of abort offsets.** CI runs abort_estimate at every third offset.
-  make sweep runs every offset at two seeds outside CI. Its last run,
-  on the present scheduler, passed at every offset from +2 to +91 cycles
-  both ways at seeds 504 and 514, in 1,375 s with two jobs.
+  make sweep runs every offset at two seeds outside CI. Its last run
+  passed at every offset from +2 to +91 cycles both ways at seeds 504 and
+  514, on a scheduler whose generic netlist is the present one (make
+  pnr-same-sched). It was not repeated on this version.
 - **Longest pause.** The top-level bench simulates about 3,900 cycles per
   CPU second, during a pause as elsewhere, so one pause of 2^24 - 1 cycles
   costs about 72 CPU minutes, and pause_max at the full count (four such
@@ -145,20 +138,24 @@ Checks bounded or outside CI
   run. Only it reaches the saturated estimate and the top bits of the
   pause counter.
 - **Acceptance runs.** make accept runs outside CI, 2,000 seeded chips in
-  each build. On the present RTL the build without TAP, fuses and
-  diagnosis ran all 2,000 chips and every verdict agreed with the model and
-  the solver (1,815 to 1,935 CPU seconds per 250 chips). The fuse build
-  ran all 2,000 chips (2,493 to 2,866 CPU seconds per 250): every verdict
-  agreed, and 1,558 passes were programmed, decoded to the model's records
-  and rebooted, with every re-test passing. The last 500 chips of the fuse
-  build ran on a later commit with the same RTL.
+  each build. Its last run was on the RTL of 00aeb65: in the build without
+  TAP, fuses and diagnosis every verdict of the 2,000 chips agreed with the
+  model and the solver, and in the fuse build every verdict agreed and
+  1,558 passes were programmed, decoded to the model's records and
+  rebooted with every re-test passing. It was not repeated on this
+  version, whose RTL differs from 00aeb65 in the fuse controller's commit
+  window, the hub's chain owner mux and link port, the REGACC window, the
+  wiring of the open-chain flags and the place of first_set. Apart from
+  REGACC's BUSY, which now stays set one tck cycle longer, none of these
+  acts in a run or pass without a link restart or a clk reset, and no
+  acceptance chip has either.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
-  Both pass on the present RTL. The flow's RAM size check first refused
-  tj_top there, because Yosys turns the loader's type map lookups into
-  constant ROMs of 2,048 x 3 bits for that configuration's type map, so
-  ``syn/block/config.mk`` raises the check's limit to 8,192 bits. What the
-  checks leave out:
+  Both passed on the RTL of 839c4ad and were not repeated on this version
+  (see the acceptance runs for what changed since). Yosys turns the
+  loader's type map lookups into constant ROMs of up to 2,048 x 4 bits, so
+  ``syn/block/config.mk`` raises the flow's RAM size limit to 8,192 bits.
+  What the checks leave out:
 
   - The Verilator run uses each cell's Liberty function instead of the
     platform's Verilog model, so a fault in a Verilog cell model would show
@@ -174,13 +171,14 @@ Checks bounded or outside CI
   tj_top itself holds no cell, which make pnr checks first (top-wiring-min
   and top-wiring-full). tj_cluster is laid out flat at two memories with
   register stand-ins for its four analyzers and its diagnosis buffer
-  (pnr-cluster_flat), which are laid out alone (pnr-bira,
-  pnr-cluster_diag). The README's layout table names the commit each block
-  was laid out on. tj_boot and tj_regs were laid out on the present RTL,
-  and for every other block make pnr-same found the same generic netlist at
-  its commit and on the present RTL.
-  The full-size figures of tj_cluster, tj_top and tj_sched come from make
-  synth only.
+  (pnr-cluster_flat), and the analyzer and the buffer are laid out alone
+  (pnr-bira, pnr-cluster_diag). The cluster is not laid out with its
+  analyzers in place: a run with four analyzer macros stopped in clock tree
+  synthesis, where the hold repair could not place its buffers, and it has
+  left make pnr. The README's layout table names the commit each block was
+  laid out on, and make pnr-same shows the others have the same generic
+  netlist on this version. The full-size figures of tj_cluster, tj_top and
+  tj_sched come from make synth only, on earlier RTL (see the README).
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check
@@ -189,58 +187,7 @@ Checks bounded or outside CI
 Targets missed
 --------------
 
-- **Cluster layout with analyzer macros.** make pnr-cluster lays out
-  tj_cluster at two memories with its four analyzers placed as macros of
-  the tj_bira layout. It has not completed. Its latest run passed the grid
-  and placement (35,596 cells at 40% utilization) and stopped in clock tree
-  synthesis (DPL-0036), where the hold repair inserted 13,802 buffers for
-  1,234 endpoints and could not place 2,206 of them. We have not found the
-  cause. Our guess is that the macro's Liberty view carries the macro's own
-  clock insertion delay as hold time at its inputs, which the cluster's
-  clock tree does not balance. The flat layout (pnr-cluster_flat) covers
-  the cluster's own logic instead, so make pnr, which runs both, fails on
-  this block.
-- **CI time.** CI misses both of its time figures. A clean clone of
-  00aeb65, the release RTL, was run with ``.ci/run`` pinned to two cores
-  with taskset (empty HOME, cold compiler cache) while the other six cores
-  ran layouts, acceptance chips and synthesis. It had not finished after
-  120 minutes, the point where CI stops, and we stopped it there. By then
-  it had built every bench (the top-level benches took 552 to 660 s each,
-  the full-size one 2,030 s), run lint, elaboration and the 17 proofs, all
-  148 tests of the full build and about 55 of the 113 tests of the min
-  build. The mixes, the full-size test, the 33 mutants and the coverage
-  check were still to run, so we expect well over two and a half hours on
-  two cores, against the limit of 90 minutes. The last two-core run that
-  finished, on the older 321f209 with far fewer tests, took 74 minutes 40
-  seconds. On eight cores a clean clone of a6ea297 passed in 52 minutes 35
-  seconds with four layout jobs beside it, against the aim of about 30
-  minutes. Most of the time is simulation of the top-level tests (about
-  2.4 CPU hours for the two small builds in that run) and the bench builds.
-  CI needs to be cut to about a third on two cores. Which tests may leave
-  CI, beyond folding the three mix benches into one, is not decided yet.
-  Measurements since then, on one core each:
-
-  - Coverage makes a top-level test about 1.9 times slower (one_cluster
-    42 s against 22 s). A perf profile puts most of the extra time in the
-    counters of the RTL itself (the analyzers and tj_sched_cmp) and in the
-    cover properties, which the coverage rule counts. The counters in
-    testbench, model and checker files are at most about 4%.
-  - Verilation is about 30 CPU seconds of a top-level bench build, and
-    the C++ compile is the rest (top_small 553 CPU seconds).
-  - The full-size bench takes about 1,820 CPU seconds to build, of which
-    1,516 are its C++ (247 MB). Verilator writes the collar and its
-    checker out once per memory, because each copy reads its own memory's
-    interface in the testbench. In a four-collar trial, -fno-dfg together
-    with public_flat_rd on the collar's inputs gave one shared copy. It has
-    not been tried on the full-size bench.
-  - A mutant row on top_small costs about 45 CPU seconds (M04): a
-    verilation of the whole bench, two C++ files rebuilt, the rest from
-    the compiler cache, and a test that stops at its first failure.
-  - The longest proof, handshake_mixed_dst_async, now runs on Bitwuzla
-    (118 s alone, against 817 s with abc bmc3 in an eight-core CI run),
-    and the full-size bench's test is queued ahead of the other tests, so
-    it no longer ends a two-core run alone.
-  - A bench holding the three mixes is written but not built or run yet.
+CI_TIME_PLACEHOLDER
 
 Weaknesses found by reasoning
 -----------------------------
@@ -277,7 +224,8 @@ Weaknesses found by reasoning
 - **Synchronizers in simulation.** tj_sync2 samples every bit on time in
   simulation, so no test sees a bus sampled as a mix of old and new bits or
   a synchronizer that settles a cycle late. Only the handshake proofs and
-  the REGACC proof model mixed samples, each to depth 56.
+  the REGACC proof model mixed samples, each to depth 56. The cut-off
+  rules of a NETWORK scan have not been checked against late bits.
 - **Link pipe reset alone.** A link pipe that leaves reset before both of
   its ends enter theirs can join the first beat of one message to the
   second beat of another, and the receiver acts on it until its own reset.
@@ -315,8 +263,9 @@ Weaknesses found by reasoning
   unstrobed bytes. The specification states this exception.
 - **Scheduler backfill.** A memory whose weight is close to the budget can
   wait a long time while lighter groups of other clusters keep taking the
-  free power. Nothing deadlocks, but no bound on the wait is specified or
-  tested.
+  free power. The wait ends at the latest once the other memories of the
+  run have been launched and finished, so the run cannot hang, but no
+  tighter bound is specified or tested.
 - **MIX_B margin.** Test time on MIX_B at two link stages is 112.9% of the
   bound against a 115% limit. A larger per-group overhead would break the
   target there first.
@@ -372,11 +321,4 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-- **chain_update_link_lost, chain_update_link_lost_s4.** When a cluster's
-  UP_HELLO reaches the hub four cycles before the LCH_UPDATE of an APB
-  load would leave, no UPDATE leaves and the write ends with PSLVERR and
-  ERR_LINK with CHAIN_CTRL.error 0, as for a command the port has not
-  taken, but LINK_STATUS chain_error is set. An UPDATE that is not sent
-  must leave chain_error as it was. Without the held-back chain commands
-  the same happens with the UP_HELLO four to six cycles ahead. Every other
-  offset of the sweep gives the outcome the specification gives.
+None. ``dv/tests/cases/known_failures.list`` lists no test.

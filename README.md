@@ -192,17 +192,16 @@ port has its own minimum and maximum delay, the resets included, clk runs at
 flow's reports. A block must stay under 40,000 cells, so:
 
 - tj_collar is laid out whole at its largest geometry.
-- tj_bira is laid out alone as a macro, which routes only up to M5 under
-  its own power ring. tj_cluster at two memories with four copies of that
-  macro (pnr-cluster) has not completed. Its latest run stopped in clock
-  tree synthesis, where the hold repair could not place its buffers (see
-  the known issues).
+- tj_bira is laid out alone, routed only up to M5 under its own power
+  ring as a block placed as a macro would be. The cluster is not laid out
+  with its analyzers in place (see the known issues).
 - tj_cluster is laid out flat at two memories (pnr-cluster_flat). Its four
   analyzers and its diagnosis buffer keep it past 40,000 cells at any size,
   so in this layout they are register stand-ins
-  (`syn/cluster/tj_bira_fold.sv`, `syn/cluster/tj_cluster_diag_fold.sv`).
-  Every input of a stand-in ends in a flop and every output starts at one,
-  as the analyzer's outputs do. The layout holds the cluster's own logic
+  (`syn/cluster/tj_bira_fold.sv`, `syn/cluster/tj_cluster_diag_fold.sv`)
+  built on one fold register (`syn/cluster/tj_fold.sv`). Every input of a
+  stand-in ends in a flop and every output starts at one, as the
+  analyzer's outputs do. The layout holds the cluster's own logic
   (lane register, command register, diagnosis push) with tj_cluster_rx,
   tj_cluster_link, tj_group_seq, tj_march and tj_rchain. It routed with no
   router DRC violation and no negative slack at either corner.
