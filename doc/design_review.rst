@@ -302,12 +302,14 @@ RTL.
        two-cycle watch, and the access reads as finished where the REGACC
        section promises LOST.
      - low
-     - The data is right. The case is in the known-issues list with the
-       fix (a three-cycle watch).
-     - handshake_mixed_sync, handshake_mixed_async and
-       handshake_mixed_dst_async hold a_deliver_data with late bits to
-       depth 56. The LOST bound itself is not covered, because simulation
-       has no late bits.
+     - The tck side now watches three tck cycles after it takes an answer,
+       and the REGACC section states the bound that holds with late bits
+       (always LOST before the fourth rising edge).
+     - tap_regacc_prove holds the finished rule and the LOST bound with
+       late and mixed synchronizer samples to depth 56, and
+       handshake_mixed_sync, handshake_mixed_async and
+       handshake_mixed_dst_async hold a_deliver_data with late bits to the
+       same depth. unit_tap regacc_cut checks the bound in simulation.
    * - CR-4
      - The crossing text gave three round trips (about 12 tck cycles) in one
        section and six steps (at most 39) in another, and its per-step

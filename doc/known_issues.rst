@@ -316,7 +316,9 @@ Weaknesses found by reasoning
   meet_reset_launch check the rest of that rule. In every run of meet_diag
   the link was back before the next launch, so a group launched while the
   link is down after a reset that ends at once is reached only through the
-  answer time-out, by meet_reset_launch.
+  answer time-out, by meet_reset_launch. A RESULT read taken while the
+  group's UP_DONE is already owed, whose wait the owed time shortens (the
+  specification's wait-state table), is not driven by any test either.
 
 Test failures
 -------------
