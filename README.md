@@ -1,11 +1,12 @@
 # Trujillo-BISR
 
-Trujillo-BISR is a memory built-in self-test and self-repair subsystem for up
-to 1,024 embedded SRAMs in up to 32 clusters, each memory with up to four
-spare rows and two spare columns. It marches the memories at speed, analyzes
-their failing words in hardware with an exhaustive word-level analyzer,
-applies the repairs at once as soft repair, records them in a 4,096-bit eFuse
-store over up to four passes and loads them back at every power-on.
+Trujillo-BISR 1.0 is a memory built-in self-test and self-repair subsystem
+for up to 1,024 embedded SRAMs in up to 32 clusters, each memory with up to
+four spare rows and two spare columns. It marches the memories at speed,
+analyzes their failing words in hardware with an exhaustive word-level
+analyzer, applies the repairs at once as soft repair, records them in a
+4,096-bit eFuse store over up to four passes and loads them back at every
+power-on.
 
 All logic runs on one 400 MHz clock, with APB4 synchronous to it, except the
 JTAG TAP on its own clock. Each memory has a collar (`tj_collar`) placed next
