@@ -18,14 +18,14 @@ coverage_off -file "*rtl/tj_regs_prog.sv" -lines 122  // return pause_cycles_of(
 // ever assigned, so the arm is reached only from an encoding the state type does not use.
 coverage_off -file "*rtl/tj_boot_check.sv" -lines 230  // default: state_q <= CK_IDLE;
 coverage_off -file "*rtl/tj_diag.sv" -lines 250  // default: reg_state_q <= REG_IDLE;
-coverage_off -file "*rtl/tj_fuse_seq.sv" -lines 281  // default: state_q <= Q_IDLE;
+coverage_off -file "*rtl/tj_fuse_seq.sv" -lines 304  // default: state_q <= Q_IDLE;
 coverage_off -file "*rtl/tj_fuse_write.sv" -lines 349-350  // default: begin ... end
 coverage_off -file "*rtl/tj_group_seq.sv" -lines 640  // default: state_q <= ST_IDLE;
 coverage_off -file "*rtl/tj_hub_chain.sv" -lines 296  // default: state_q <= CE_IDLE;
-coverage_off -file "*rtl/tj_hub_link.sv" -lines 177  // default: state_q <= LS_DRAIN;
+coverage_off -file "*rtl/tj_hub_link.sv" -lines 178  // default: state_q <= LS_DRAIN;
 coverage_off -file "*rtl/tj_rchain.sv" -lines 283  // default: state_q <= RC_IDLE;
 coverage_off -file "*rtl/tj_regs.sv" -lines 510  // default: state_q <= ACC_IDLE;
 coverage_off -file "*rtl/tj_sched_time.sv" -lines 151  // default: state_q <= TIME_IDLE;
 coverage_off -file "*rtl/tj_tap.sv" -lines 91  // default: state_d = TEST_LOGIC_RESET;
 coverage_off -file "*rtl/tj_tap_net.sv" -lines 324  // default: net_state_q <= NET_IDLE;
-coverage_off -file "*rtl/tj_tap_regacc.sv" -lines 298  // default: acc_state_q <= ACC_IDLE;
+coverage_off -file "*rtl/tj_tap_regacc.sv" -lines 299  // default: acc_state_q <= ACC_IDLE;
