@@ -61,10 +61,10 @@ Checks bounded or outside CI
   with its bound checkers, as a Verilator library, and the bench links that
   one model at all 32 positions. The bench is built without coverage.
 
-  make boot-full with two jobs on the present RTL built the bench in
-  1,770 s (a first build under heavier load ran past the 3,600 s limit and
-  was repeated), while acceptance chips, synthesis and layouts kept the
-  eight cores busy. Its five tests passed, and took these wall times:
+  make boot-full was last run with two jobs on the RTL of 00aeb65 and was
+  not repeated on this version. It built the bench in 1,770 s while
+  acceptance chips, synthesis and layouts kept the eight cores busy, and
+  its five tests passed with these wall times:
 
   =============== ======= =========
   Test            Stages  Wall time
@@ -92,8 +92,9 @@ Checks bounded or outside CI
   worst boot, a stuck enable at four stages, leaves 435 cycles. The full-size
   top-level bench, whose chains hold 879 data bits and whose types differ
   between clusters in every slot, gives 3,271, 3,257 and 3,319 cycles at 0,
-  2 and 4 stages (make boot-full and make test), and every reboot of
-  boot_reset came within 3,315 cycles. Every repair port, and the chain
+  2 and 4 stages (make test at two stages, make boot-full at 0 and 4 on
+  the RTL of 00aeb65), and every reboot of boot_reset came within 3,315
+  cycles. Every repair port, and the chain
   read-back of clusters 0 and 31, equals the model's merge of the valid
   passes, also after each reset during the boot.
 
@@ -187,7 +188,11 @@ Checks bounded or outside CI
 Targets missed
 --------------
 
-CI_TIME_PLACEHOLDER
+None. CI takes 20 min 36 s on eight cores and 71 min 24 s on two (see the
+README). The two-core run is 18 min 36 s inside its 90-minute limit, and
+we keep at least 15 minutes of that margin for later tests. Most of the
+two-core time is the bench builds (the full-size bench alone takes about
+15 minutes) and the top-level tests.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -295,15 +300,19 @@ Weaknesses found by reasoning
   group at once, so the order of groups cannot show in it. The model's
   group time, which the test-time bound uses, counts the spare pauses in
   each spare pass that runs, while the estimate counts them once per type.
-- **Branches not reached.** Three branches of rtl/ are not reached by any
-  test and not excluded. By our reading of the RTL, the default arm of
-  tj_sched's state case and the return from group sizing to the scan with
-  no memory taken cannot be reached by any legal input (the state register
-  is reset and only takes named states, and a cluster is admitted only when
-  its first pending memory fits or is over the whole budget). The
-  saturation of tj_sched_time's estimate is reached by a selected section
-  with a pause of at least 2^24 - 32 cycles, which only the full count of
-  pause_max (outside CI) has.
+- **Branches not reached.** make coverage finds 37 of the 2,007 branch
+  points of rtl/ not reached by any test and not excluded (in the
+  ``.ci/run`` of 27e6f62): eight in tj_boot_chains, five in tj_fuse_write,
+  four each in tj_hub_link and tj_tap, two each in tj_boot_layout,
+  tj_cluster_link and tj_fuse_chain, and one each in ten other files. We
+  have read three of them. By our reading the default arm of tj_sched's
+  state case and the return from group sizing to the scan with no memory
+  taken cannot be reached by any legal input (the state register is reset
+  and only takes named states, and a cluster is admitted only when its
+  first pending memory fits or is over the whole budget), and the
+  saturation of tj_sched_time's estimate needs a selected section with a
+  pause of at least 2^24 - 32 cycles, which only the full count of
+  pause_max (outside CI) has. The other 34 have not been read one by one.
 - **Boot checks of the full-size bench.** boot_accept checks that the
   boot takes at least as many cycles as the model's shift count, but the
   model counts one cycle per shift where a paced load takes two, so the
