@@ -14,8 +14,16 @@ if {$has_tck} {
 # budget as other inputs and outputs.
 set clk_inputs {}
 set tck_inputs {}
+set tck_resets {}
 foreach port [all_inputs -no_clocks] {
-  if {[get_full_name $port] in {tms tdi trst_n}} { lappend tck_inputs $port } else { lappend clk_inputs $port }
+  set name [get_full_name $port]
+  if {$name in {tms tdi}} {
+    lappend tck_inputs $port
+  } elseif {$name eq "trst_n"} {
+    lappend tck_resets $port
+  } else {
+    lappend clk_inputs $port
+  }
 }
 set clk_outputs {}
 set tck_outputs {}
@@ -27,14 +35,20 @@ set_input_delay -max [expr {$clk_period * 0.2}] -clock clk $clk_inputs
 set_input_delay -min [expr {$clk_period * 0.05}] -clock clk $clk_inputs
 set_output_delay -max [expr {$clk_period * 0.2}] -clock clk $clk_outputs
 set_output_delay -min [expr {$clk_period * 0.05}] -clock clk $clk_outputs
+# IEEE 1149.1 timing: the tester drives tms and tdi from the falling edge of tck
+# for the TAP's rising edge, and samples tdo on the rising edge after the TAP
+# launches it on the falling edge. Each gets half a tck period less its delay.
 if {[llength $tck_inputs]} {
-  set_input_delay -max [expr {$tck_period * 0.2}] -clock tck $tck_inputs
-  set_input_delay -min [expr {$tck_period * 0.05}] -clock tck $tck_inputs
+  set_input_delay -max [expr {$tck_period * 0.2}] -clock tck -clock_fall $tck_inputs
+  set_input_delay -min [expr {$tck_period * 0.05}] -clock tck -clock_fall $tck_inputs
+}
+if {[llength $tck_resets]} {
+  set_input_delay -max [expr {$tck_period * 0.2}] -clock tck $tck_resets
+  set_input_delay -min [expr {$tck_period * 0.05}] -clock tck $tck_resets
 }
 if {[llength $tck_outputs]} {
-  # tdo leaves on the falling edge of tck
-  set_output_delay -max [expr {$tck_period * 0.2}] -clock tck -clock_fall $tck_outputs
-  set_output_delay -min [expr {$tck_period * 0.05}] -clock tck -clock_fall $tck_outputs
+  set_output_delay -max [expr {$tck_period * 0.2}] -clock tck $tck_outputs
+  set_output_delay -min [expr {$tck_period * 0.05}] -clock tck $tck_outputs
 }
 
 # CLOCK CROSSINGS
