@@ -96,7 +96,7 @@ module tj_boot_chains
   assign marking = fire && marker_q != '0;
   assign data_step = fire && marker_q == '0 && !all_done
       && (!pause_ok_i || frontier_open_i || position_q < frontier_i);
-  assign marker_bit = CHAIN_MARKER[4'(MARKER_W-int'(marker_q))];
+  assign marker_bit = CHAIN_MARKER[4'(MARKER_W-marker_q)];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
