@@ -256,11 +256,15 @@ module tj_boot
   logic [APPLIED_W-1:0] applied_q;
   logic err_valid_q;
   error_e err_code_q;
+  logic [N_CLUSTERS-1:0] link_lost;
   logic commanding;
   logic all_answered;
   logic finishing;
   logic drained;
 
+  // A link restart after the link wait fails the cluster, also when no
+  // command is left for it, because its repair state is gone.
+  assign link_lost = state_q inside {BT_CHECK, BT_STREAM, BT_UPDATE, BT_RELEASE} ? ~link_ready : '0;
   assign commanding = state_q inside {BT_CHECK, BT_STREAM, BT_UPDATE};
   assign cmd_req = commanding ? ~sent_q & ~cmd_busy : '0;
   assign all_answered = &(answered_q | (cmd_ack & sent_q));
@@ -270,7 +274,7 @@ module tj_boot
   assign check_start = state_q == BT_LINK && &link_ready && layout_ready;
   assign stream_start = state_q == BT_CHECK && check_done;
   assign finishing = state_q == BT_RELEASE && (retry_q || reload_q == '0);
-  assign release_req = finishing ? ~chain_err_q : '0;
+  assign release_req = finishing ? ~(chain_err_q | link_lost) : '0;
 
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_command
     assign command[c] = state_q == BT_UPDATE ? (closing_q[c] ? LCH_CLOSE : LCH_UPDATE)
@@ -305,10 +309,11 @@ module tj_boot
             open_q[c] <= 1'b1;
           end
         end
-        // A link restart closes the cluster's chain, so no more bits go to it
-        // and its update is refused.
         if (!link_ready[c]) begin
           open_q[c] <= 1'b0;
+        end
+        if (link_lost[c]) begin
+          chain_err_q[c] <= 1'b1;
         end
       end
       if (named && !retry_q) begin
@@ -357,7 +362,7 @@ module tj_boot
             answered_q <= ~reload_q;
             state_q <= BT_CHECK;
           end else begin
-            if (chain_err_q != '0) begin
+            if ((chain_err_q | link_lost) != '0) begin
               err_valid_q <= 1'b1;
               err_code_q  <= ERR_CHAIN;
             end
