@@ -269,11 +269,12 @@ module tj_hub_link
     send_valid   = 1'b0;
     send_two     = 1'b0;
     send_op      = DN_SYNC;
-    send_payload = DN_PAYLOAD_W'(dn_sync_t'{epoch: epoch_q});
+    send_payload = '0;
 
     if (send_ready) begin
       if (state_q == LS_SYNC) begin
-        sync_pick = 1'b1;
+        sync_pick    = 1'b1;
+        send_payload = DN_PAYLOAD_W'(dn_sync_t'{epoch: epoch_q});
       end else if (lost) begin
         // nothing but SYNC
       end else if (abort_pend_q) begin
@@ -310,9 +311,6 @@ module tj_hub_link
       end
       send_valid = sync_pick || abort_pick || clear_pick || mark_pick || result_pick || chain_pick ||
           release_pick || launch_pick || item_pick;
-      if (!send_valid) begin
-        send_payload = '0;
-      end
     end
   end
 
