@@ -55,6 +55,10 @@ module tj_sched_scan
   logic      [          3:0] wait_q;
   logic                      draining_q;
   logic                      done_q;
+  logic      [N_CLUSTERS-1:0] ready_q;  // idle with pending memories at the scan start
+  logic                      blocked_q;  // diagnosis gate at the scan start
+  logic      [ POWER_W-1:0]  active_q;
+  logic      [    WT_W-1:0]  work_all_q;
   logic                      eligible;
   logic                      s1_valid_q;
   logic      [ CL_IDX_W-1:0] s1_cluster_q;
@@ -111,6 +115,26 @@ module tj_sched_scan
     end
   end
 
+  // SCAN START
+  // Every cluster of one scan is judged on the state at its start, so a
+  // change part way through cannot favour a cluster issued later. A cluster
+  // must still be ready in its own issue cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q    <= '0;
+      blocked_q  <= 1'b0;
+      active_q   <= '0;
+      work_all_q <= '0;
+    end else if (start_i) begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        ready_q[c] <= !running_i[c] && idle_i[c] && pending_i[c] != '0;
+      end
+      blocked_q  <= single_i && (running_i != '0 || release_pending_i);
+      active_q   <= active_i;
+      work_all_q <= work_all_i;
+    end
+  end
+
   // STAGES
   // A cluster can take a group when it is idle and has pending memories. In
   // diagnosis mode nothing else may run or still hold power.
@@ -118,10 +142,10 @@ module tj_sched_scan
     eligible = 1'b0;
     for (int c = 0; c < N_CLUSTERS; c++) begin
       if (index_q == (CL_IDX_W + 1)'(c)) begin
-        eligible = issue_q && !running_i[c] && idle_i[c] && pending_i[c] != '0;
+        eligible = issue_q && ready_q[c] && !running_i[c] && idle_i[c] && pending_i[c] != '0;
       end
     end
-    if (single_i && (running_i != '0 || release_pending_i)) begin
+    if (blocked_q) begin
       eligible = 1'b0;
     end
   end
@@ -169,7 +193,7 @@ module tj_sched_scan
   always_comb begin
     s3_checked = s3_tag_q;
     s3_checked.skip = POWER_W'(s3_weight) > budget_i;
-    s3_checked.fit = POWER_W'(s3_weight) <= budget_i - active_i;
+    s3_checked.fit = POWER_W'(s3_weight) <= budget_i - active_q;
   end
 
   always_ff @(posedge clk) begin
@@ -195,7 +219,7 @@ module tj_sched_scan
       .valid_i(s4_valid_q),
       .a_i    (s4_time_q),
       .b_i    (CMP_W'(budget_i)),
-      .c_i    (work_all_i),
+      .c_i    (work_all_q),
       .d_i    (CMP_W'(1)),
       .tag_i  (s4_tag_q),
       .valid_o(crit_valid),
