@@ -413,6 +413,10 @@ at the cluster's port, so link stages do not enter these figures.
    * - First beat of DN_ABORT while a group runs
      - The group's UP_DONE on up_valid_o[0] by cycle a+128 (LINK_ABORT_MAX),
        unless a DN_SYNC arrives or the cluster is reset first
+   * - First beat of DN_SYNC, with answers, UP_FAULT or UP_DIAG words still
+       waiting
+     - Each of them whose first beat is on up_valid_o[0] by cycle a+3 is
+       sent whole, and the others are dropped
 
 The abort bound is set by the diagnosis buffer rather than by the group. The
 group stops within about 20 cycles, as for a DN_SYNC, and pause elements end
@@ -454,7 +458,8 @@ These cases are handled by the cluster as follows.
   produce no upstream bit. Shifts outside an open chain are carried out, but
   not counted.
 - One UP_FAULT waits at a time. A fault found while one waits is merged into
-  it, because the hub keeps a single fault flag per cluster.
+  it and leaves its reason and opcode as they were, because the hub keeps a
+  single fault flag per cluster.
 - Before the first DN_SYNC, and between a DN_SYNC and the UP_READY that
   answers it, no fault is reported. A DN_SYNC drops every answer still owed,
   a waiting UP_FAULT and every buffered diagnosis word, because the hub drops
@@ -499,6 +504,76 @@ Payload bits above a message's payload width are zero. The payload of each
 message is the packed struct named in the tables below, with bit 0 of the
 struct as payload bit 0. Every message of one opcode has the same number of
 beats. Beats of two messages never interleave in one direction.
+
+The payload structs of tj_pkg are laid out as follows.
+
+============= ========= ========== ==============================================
+Payload       Width     Bits       Field
+============= ========= ========== ==============================================
+dn_sync_t     8         [7:0]      epoch
+dn_elem_t     37        [4:0]      index, the element number
+dn_elem_t               [36:5]     elem, the ELEM word (see `Elements`_)
+dn_bg_t       37        [2:0]      index, the background number
+dn_bg_t                 [34:3]     tile, as BG_TILE
+dn_bg_t                 [35]       invert on odd rows, BG_FLAGS bit 0
+dn_bg_t                 [36]       invert on odd columns, BG_FLAGS bit 1
+dn_sections_t 30        [9:0]      SPARE section, first in [4:0], last in [9:5]
+dn_sections_t           [19:10]    ARRAY section, the same way
+dn_sections_t           [29:20]    VERIFY section, the same way
+dn_launch_t   71        [3:0]      lane_valid, bit k for lane k
+dn_launch_t             [23:4]     lane_mem, lane k in [4+5k +: 5]
+dn_launch_t             [28:24]    phases SPARE, ARRAY, REPAIR, VERIFY and DIAG
+                                   from bit 24, as CTRL[12:8]
+dn_launch_t             [70:29]    type entry of the group (type_entry_t, see
+                                   `Memory types`_)
+dn_mark_t     8         [4:0]      mem, the memory index
+dn_mark_t               [7:5]      verdict (see `Verdicts`_)
+dn_result_t   5         [4:0]      mem, the memory index
+dn_chain_t    15        [2:0]      cmd (link_chain_e)
+dn_chain_t              [14:3]     length L, used by the OPEN commands
+up_ready_t    8         [7:0]      epoch of the DN_SYNC it answers
+up_done_t     12        [11:0]     verdict of lane k in [3k +: 3]
+up_result_t   23        [4:0]      mem, the memory index of the DN_RESULT
+up_result_t             [22:5]     result record (mem_result_t, see `Result
+                                   record`_)
+up_chain_t    5         [2:0]      cmd of the DN_CHAIN it answers
+up_chain_t              [3]        refused
+up_chain_t              [4]        marker_ok
+up_diag_t     164       [4:0]      mem, the memory index
+up_diag_t               [6:5]      phase (0 spare, 1 array, 2 verify)
+up_diag_t               [19:7]     port address
+up_diag_t               [163:20]   failing-bit vector
+up_fault_t    8         [4:0]      op, the opcode of the faulty message (0 for
+                                   FAULT_ORPHAN)
+up_fault_t              [7:5]      reason
+============= ========= ========== ==============================================
+
+The chain commands of dn_chain_t and up_chain_t are coded as follows. The
+cluster answers code 7 with refused = 1.
+
+==== ==============
+Code link_chain_e
+==== ==============
+0    LCH_OPEN_ALL
+1    LCH_OPEN_NEW
+2    LCH_OPEN
+3    LCH_UPDATE
+4    LCH_CLOSE
+5    LCH_COMMIT
+6    LCH_OPEN_PACED
+==== ==============
+
+The fault reasons of up_fault_t are these.
+
+==== ================ ========================================================
+Code Reason           Case
+==== ================ ========================================================
+1    FAULT_OPCODE     Opcode not defined downstream
+2    FAULT_SHORT      Message cut off by a first beat or a cycle without a
+                      beat
+3    FAULT_ORPHAN     Later beat with no message open
+4    FAULT_UNEXPECTED Message that the cluster's state does not take
+==== ================ ========================================================
 
 A receiver that sees a first beat while it still expects later beats of a
 message drops the unfinished message. A later beat that arrives with no
@@ -631,7 +706,8 @@ Hub side, per cluster:
 2. It then sends DN_SYNC with an epoch, starting at 0, and waits up to
    LINK_RETRY (64) cycles for UP_READY with that epoch. Every other upstream
    message is dropped meanwhile. Without an answer it adds one to the epoch
-   and sends DN_SYNC again, for as long as it takes.
+   and sends DN_SYNC again, for as long as it takes, so DN_SYNCs without an
+   answer are LINK_RETRY + 1 (65) cycles apart.
 3. With the matching UP_READY the link is ready. The port marks the whole
    program for sending, and only then takes launches, chain commands and
    result reads for that cluster.
@@ -1024,8 +1100,9 @@ Every port is synchronous to clk. W is WIDTH and A is ADDR_BITS.
      - out
      - 1
      - 1
-     - High from reset until repair_done_i, and while the memory is in a
-       group
+     - High from reset. It falls in the cycle after repair_done_i is first
+       high with the collar outside a group, and it is high while the memory
+       is in a group.
    * - mem_ce_o, mem_we_o
      - out
      - 1 each
@@ -1650,6 +1727,10 @@ The chain controller adds these rules:
   ERROR records ERR_CHAIN.
 - CHAIN_CTRL.error is cleared when the next OPEN command of that cluster
   starts. CLOSE leaves it as it is.
+- A CLOSE whose LCH_CLOSE is answered as refused still completes without
+  PSLVERR and closes the load. When that answer is an UP_CHAIN for another
+  command, the port also records ERR_LINK and sets the cluster's fault bit
+  (see `Link status`_).
 - UPDATE closes the chain whether or not its check passed. It keeps
   the chain controller busy, and its APB write waiting, until every collar
   of the cluster has applied MG_UPDATE.
@@ -1832,8 +1913,9 @@ group sequencer runs the phases selected in CTRL.
    word that makes the last lane fail is on resp_o in cycle t, test
    operations continue on cmd_o through cycle t+4 and none appears from
    cycle t+5 on.
-4. REPAIR (with ARRAY). Lane by lane, MG_CLEAR_NEW and then MG_WRITE of
-   each new spare of a repairable lane.
+4. REPAIR (with ARRAY). Lane by lane, every lane of the group gets
+   MG_CLEAR_NEW, followed by MG_WRITE of each new spare when the lane is
+   repairable.
 5. VERIFY. MG_READ of each lane, analyzer load for classification, then the
    verify section with rmode RMODE_ACTIVE and every bit compared. Verify is
    skipped only when every lane of the group is UNREPAIRABLE.
@@ -1893,10 +1975,14 @@ Field       Bits     Meaning
 =========== ======== =====================================================
 verdict     [2:0]    Verdict code
 retries     [5:3]    Retry rounds run
-new_rows    [9:6]    New spare rows of the analyzer's repair
-new_cols    [11:10]  New spare columns of the analyzer's repair
-bad_rows    [15:12]  Uncommitted spare rows marked bad (spare test or retry)
-bad_cols    [17:16]  Uncommitted spare columns marked bad
+new_rows    [9:6]    New spare rows of the analyzer's repair, bit i is spare
+                     row i
+new_cols    [11:10]  New spare columns of the analyzer's repair, bit j is
+                     spare column j
+bad_rows    [15:12]  Uncommitted spare rows marked bad (spare test or retry),
+                     bit i is spare row i
+bad_cols    [17:16]  Uncommitted spare columns marked bad, bit j is spare
+                     column j
 =========== ======== =====================================================
 
 new_rows and new_cols are set only for REPAIRED and REPAIRABLE, and read
@@ -1980,9 +2066,10 @@ and every cluster is idle.
 
 A launch goes to the cluster's link port, which sends DN_LAUNCH once the
 cluster's program copy is current. The port sends program changes as they
-are written, so a run normally finds every copy current and DN_LAUNCH
-follows the launch by one cycle. The group is done when its UP_DONE arrives
-at the port.
+are written, so a run normally finds every copy current. DN_LAUNCH's first
+beat is then on link_dn_valid in the second cycle after the launch, or later
+when another message of the cluster (a RESULT read, for example) goes ahead
+of it. The group is done when its UP_DONE arrives at the port.
 
 POWER counts a group's weight from the cycle after its launch, which is
 before DN_LAUNCH leaves the hub. If UP_DONE is on link_up_valid in cycle a,
@@ -2006,8 +2093,10 @@ each switch part of the rule off, so the reset value 0 selects the full rule.
 Bit       Name          Effect when set
 ========= ============= ======================================================
 [0]       FIRST_COME    Same as INDEX_ORDER, NO_SHARE and NO_NEED together
-[1]       NO_SHARE      No cap at the cluster's share of the budget
-[2]       NO_NEED       No raise to the size the cluster needs
+[1]       NO_SHARE      No cap at the cluster's share of the budget (the cap
+                        of step 2 is 4)
+[2]       NO_NEED       No raise to the size the cluster needs (the raise of
+                        step 3 is 1)
 [3]       INDEX_ORDER   Lowest index first, after a skip, with no critical or
                         full-group-time order
 ========= ============= ======================================================
@@ -2017,10 +2106,19 @@ With the full rule a group is formed in these steps, from the estimates of
 with weight w and group time G(t), and n is the number of c's pending
 memories of type t.
 
-1. The scheduler scans every idle cluster with pending memories. A cluster
-   takes part only if w fits in BUDGET minus POWER, or alone exceeds
-   BUDGET. If no cluster takes part, the scan repeats. Among those that do,
-   the first of these keys on which two clusters differ decides:
+1. The scheduler scans every idle cluster with pending memories. A scan
+   that starts in cycle s judges every cluster on the state of cycle s:
+   whether the cluster is idle with pending memories, POWER, E and the
+   DIAG gate below. It takes cluster c in cycle s+1+c, and the cluster
+   drops out if it is not idle with pending memories in that cycle too. A
+   cluster takes part only if w fits in BUDGET minus POWER, or alone
+   exceeds BUDGET. If no cluster takes part, the next scan starts in cycle
+   s + N_CLUSTERS + 9. Otherwise the launch or skip is in cycle
+   s + N_CLUSTERS + 19 (21 cycles after s at 2 clusters, 51 at 32), and
+   the next scan starts in the cycle after it. A cluster that becomes idle
+   after cycle s is therefore seen by the next scan at the earliest. Among
+   the clusters that take part, the first of these keys on which two
+   clusters differ decides:
 
    - A cluster whose w exceeds BUDGET. That memory gets SKIPPED and nothing
      launches.
@@ -2039,12 +2137,16 @@ memories of type t.
    number is the larger of the cap and the raise, cut to n and to the
    largest k with k x w <= BUDGET - POWER.
 
+Steps 2 to 4 size the group while it is formed after the scan, against the
+values of that time. With the launch in cycle l, steps 2 and 3 take E of
+cycle l-5 and step 4 takes POWER of cycle l-8.
+
 A skip takes one memory. Each product comparison is made on 16-bit
 mantissas, so a comparison within about 2^-14 of equality can go either
 way.
 
-With DIAG set a group holds one memory, and a launch waits until no group
-runs and no released power is still pending.
+With DIAG set a group holds one memory, and a scan launches nothing unless
+at its start no group runs and no released power is still pending.
 
 Work estimates
 ~~~~~~~~~~~~~~
@@ -2201,7 +2303,9 @@ are the stage counts of the cluster's downstream and upstream link pipes.
    * - Fuse or diagnosis register, unit present
      - 3, plus the cycles from the request to the unit's answer
    * - Refused access (PSLVERR)
-     - 2
+     - 2, except at a word-aligned address in the window of a present fuse
+       controller or log, which the unit refuses after its wait states as
+       above
    * - Any access while a TAP access is being served
      - The rest of that access in addition
 
@@ -2505,8 +2609,11 @@ as follows.
 - ready follows the link state. It is low from reset until the first
   UP_READY with the current epoch, and again from an UP_HELLO on a ready link
   or an answer time-out until the next one.
-- running is set from the launch of a group until its UP_DONE arrives or the
-  link is lost.
+- running rises in the cycle after the launch of a group, so one cycle
+  before DN_LAUNCH's first beat is on link_dn_valid unless another message
+  goes ahead of it (see `Scheduler and power`_). If the group's UP_DONE is
+  on link_up_valid in cycle a, running is low from cycle a+4. A lost link
+  also clears it.
 - fault is set by every case that records ERR_LINK in `Faults`_, by
   UP_HELLO on a ready link and by the answer time-out. Only a reset of the
   hub clears it.
@@ -2637,8 +2744,9 @@ The abort travels to each cluster as DN_ABORT. If the ABORT write completes
 a running group by cycle t+4 (t+3 unless the group was launched in cycle t).
 A DN_ABORT always follows its group's DN_LAUNCH. After a cluster reset the
 port sends the whole program first, and its cluster takes no launch until
-the copy has left, so DN_LAUNCH follows its launch by one cycle and is
-never queued behind the copy when ABORT is written.
+the copy has left, so DN_LAUNCH's first beat is on link_dn_valid in the
+second cycle after its launch and is never queued behind the copy when
+ABORT is written.
 With Sd stages on the cluster's downstream link, test operations continue on
 that cluster's cmd_o through cycle t+Sd+8 at most and none appears from
 cycle t+Sd+9 on (see `Cluster timing`_).
@@ -2745,7 +2853,7 @@ with PSLVERR and ERR_LINK once the time-out is reached (its wait states are
 given in `Registers <register map_>`_), and the APB, REGACC and network
 accesses behind it wait no longer than that. A reset that ends sooner ends the access at its
 UP_HELLO. While the link is down every request for the cluster is refused
-at once, and the port sends DN_SYNC every LINK_RETRY cycles until the
+at once, and the port sends DN_SYNC every LINK_RETRY + 1 cycles until the
 cluster answers after its reset.
 
 A group launched to a cluster held in reset waits, with its power
@@ -3506,10 +3614,11 @@ chains (see `Staging`_).
    the same cycles. Their data shifts may pause. Data bit b is shifted only
    when every record with an offset up to b has reached its field register.
    LCH_UPDATE follows as in step 6.
-8. A cluster whose last check passed gets DN_RELEASE. Every other cluster
-   gets its bit in BOOT_CHAIN_ERR and no DN_RELEASE, so its collars stay
-   busy until software writes CTRL.RELEASE. ERR_CHAIN is recorded once when
-   any cluster failed.
+8. Every cluster that has not failed the boot (see `Chains and links`_)
+   gets DN_RELEASE. A failed cluster has its bit in BOOT_CHAIN_ERR, and its
+   collars stay busy until software writes CTRL.RELEASE. When any cluster
+   failed, ERR_CHAIN is recorded once, in the cycle the loader's done
+   output rises.
 
 A record is late when it reaches its cluster's field registers after the
 first bit of its field was shifted, or after the chain has ended. The
@@ -3565,8 +3674,9 @@ LCH_UPDATE or LCH_CLOSE, and only while its link is ready. A cluster fails
 the boot, with its bit in BOOT_CHAIN_ERR, when its OPEN, LCH_UPDATE or
 LCH_CLOSE is refused, when the check of its LCH_UPDATE fails (see `Marker
 and update`_), when it has a late record in the second load, or when its
-link restarts during the boot (the restart closes the chain, so the next
-command is refused).
+link is not ready in any cycle after the link wait, up to the cycle in which
+the loader requests DN_RELEASE, whether or not a command is still owed to
+it. A failed cluster gets no DN_RELEASE.
 
 A reset of the hub during boot stops the boot, and it starts again from
 the link wait after the reset ends. The link restart closes every open
