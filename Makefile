@@ -28,7 +28,7 @@ COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,1
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
 
-.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) pnr all lint elab test coverage mutants mutant-proofs ci clean model synth-bira synth-sched accept boot-full sweep pause-max full-count $(addprefix lint-,$(BUILDS)) \
+.PHONY: synth $(addprefix synth-,$(SYNTH_BLOCKS)) pnr all lint elab test test-4state coverage mutants mutant-proofs ci clean model synth-bira synth-sched accept boot-full sweep pause-max full-count $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS)) lint-cluster elab-cluster lint-collar elab-collar lint-pipe
 
 all: lint elab test
@@ -88,6 +88,10 @@ elab-collar:
 # SIMULATION
 test:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests
+
+# boot loads of a generic tj_top netlist in Icarus from unknown initial values, also run by test
+test-4state:
+	$(PYTHON) dv/fourstate/run.py --build $(BUILD)
 
 # every test built with line, branch and user coverage; lines and branches of rtl/ and the listed cover points
 coverage:

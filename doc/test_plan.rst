@@ -520,6 +520,18 @@ real-power check at the collars runs in every test.
      - small_full
      - The chain_length faults at boot from a chip reset and after a hub reset alone, with
        records or old contents that put the marker in place.
+   * - fourstate boot_blank, boot_passes
+     - default build, 2 x 4, Icarus
+     - A power-on load in a four-state simulator, from unknown initial values. Icarus does not
+       take the RTL, so Yosys reads tj_top through slang and writes a generic netlist that keeps
+       unknown values. Each cluster is a link responder with a chain model behind two link stages,
+       and the fuse array drives X outside the cycle of its read data. At the hub's pins the first
+       16 shifts of every load must carry 0xC3A5 LSB first, with no X or Z, and every later shift a
+       known bit. boot_blank reads a blank array. boot_passes reads two passes from the bench's own
+       encoder, the second overriding a spare of the first, and each data bit must equal the
+       records. Every UPDATE must pass, every cluster must get DN_RELEASE, repair_done must rise
+       within 6,000 cycles, and BOOT_STATUS and BOOT_CHAIN_ERR must show a clean boot. It is run
+       by ``make test-4state`` and counted as one result of ``make test``.
    * - enable_pause, boot_enable_pause
      - small, small_full
      - chain_en_i of one collar held at 0 or 1 through plain loads that pause. Over APB the

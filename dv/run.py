@@ -407,6 +407,8 @@ def main():
         checks += ["elab-min", "elab-full", "elab-cluster", "elab-collar"]
     if args.formal:
         checks += ["formal"]
+    if args.tests and not args.suite and not args.only and re.search(args.filter, "fourstate"):
+        checks += ["test-4state"]
     check_jobs = [pool.submit(PRIORITY_FIRST if target == "formal" else PRIORITY_TEST, make_check, target, build, args.build_timeout)
                   for target in checks]
 
