@@ -75,7 +75,9 @@ module tj_hub_chain_mux (
   assign cmd_refused          = link.cmd_refused || refuse_ack_q;
   assign cmd_marker_ok        = link.cmd_marker_ok && !refuse_ack_q;
 
-  assign boot.ready           = link.ready;
+  // The loader also takes the cycle in which the port acts on an UP_HELLO or
+  // time-out as a lost link, because a release it requests then is dropped.
+  assign boot.ready           = link.ready && link_accept_i;
   assign boot.cmd_busy        = cmd_busy || !boot_sel_i;
   assign boot.cmd_ack         = cmd_ack && boot_sel_i;
   assign boot.cmd_refused     = cmd_refused;
