@@ -504,6 +504,25 @@ real-power check at the collars runs in every test.
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad
        CRC pass skipped and counted, one cluster's chain broken (LR-4).
+   * - boot_restart_second_load, boot_restart_answer_owed
+     - small_full
+     - A cluster reset alone after that cluster's UPDATE answer while the boot goes on, with its
+       link ready again before the release, at 0, 2 and 4 stages. The image is one valid pass that
+       names every spare of the chip. In boot_restart_second_load two neighbouring records of
+       cluster 1 are swapped, so cluster 1 is closed after the first load, loaded again and fails.
+       A reference boot must show this, with cluster 0 updated and released. Cluster 0 is then
+       reset at four offsets, from the cycle after its UP_CHAIN answer to 150 cycles before the
+       end of the reference boot. In boot_restart_answer_owed the pass is in key order, and
+       cluster 1 is held in reset from four shifts before the end of its load until cluster 0's
+       link is back, so its UPDATE answer is owed while cluster 0 is reset at five offsets after
+       its own answer. The timing is checked from the link logs, and a reset that missed its
+       window fails the test. Every boot must raise repair_done with BOOT_CHAIN_ERR 0x3,
+       BOOT_STATUS showing the chain error and every record applied, LINK_FAULT set for each reset
+       cluster, no DN_RELEASE on either link, empty repair ports and busy collars. ERROR must
+       hold ERR_LINK once the link is back and, after a clear, ERR_CHAIN at the end of the boot,
+       or ERR_LINK when cluster 1 was reset too. Software then loads both chains over APB and
+       writes RELEASE, after which every collar is free and every repair register equals the
+       model's merge.
    * - fuse_accumulate, fuse_overflow, fuse_refused_bit, fuse_refused_header
      - small_full
      - Later passes add repairs, overflow and a fifth pass refused before any bit, refused record
