@@ -255,7 +255,10 @@ Link, fuse, boot, TAP and log tests
 The tests of ``small.list`` run at 0 and at 4 link stages in each direction (the ``_s4`` entries),
 and the default build's list (``small_full.list``) runs its tests at stage counts from 0 to 4.
 The stage count is chosen at run time, so one build serves every count. The testbench's
-real-power check at the collars runs in every test.
+real-power check at the collars runs in every test. So does a check at the hub's downstream pins
+that every payload bit above a message's payload width is zero. It covers DN_ABORT, DN_CLEAR and
+DN_RELEASE, whose payload is empty. The message tables of the interface specification name a
+payload struct for every other message but give no width, so those are not checked.
 
 .. list-table::
    :header-rows: 1
@@ -278,6 +281,15 @@ real-power check at the collars runs in every test.
        a RESULT read in the first cycle after the reset, send its own DN_SYNC in cycle r+33, come
        up on the answer to it with no fault and no ERR_LINK, and send no other message or shift
        until four cycles after that answer.
+   * - link_zero_payload
+     - small, small_full
+     - After a chip reset, cluster 0's answers are removed at the hub's input until the DN_SYNC of
+       epoch 1, 2 or 255 has left, so its link comes up on that epoch. The DN_RELEASE of the boot
+       (default build), the DN_RELEASE of a CTRL.RELEASE write, the DN_CLEAR of a START with no
+       phase bit and a BUDGET of 100, and the DN_ABORT of an aborted run must each reach cluster 0
+       exactly once with beat bits [33:0] zero. Every memory of cluster 0 reads PASS after the run
+       with no phase, the aborted memory reads ABORTED, and the link keeps its epoch with no fault
+       and no error code.
    * - link_chain_pad, link_program, link_faults, link_cut_launch
      - small
      - Chain loads through no-spare pad segments with L + 16 not a multiple of 32, the program copy

@@ -500,11 +500,14 @@ class tb_env;
     if (tb_power_pkg::violations != 0)
       fail($sformatf("%0d cycles of real power above the budget, first at %s", tb_power_pkg::violations,
                      tb_power_pkg::first_violation));
+    if (tb_link_pkg::payload_errors != 0)
+      fail($sformatf("%0d downstream beats with payload bits above the payload width, first: %s",
+                     tb_link_pkg::payload_errors, tb_link_pkg::first_payload_error));
     $display("[%0d] real power at the collars: peak %0d (budget %0d), %0d cycles with groups, %0d unreserved", cycle,
              tb_power_pkg::peak, tb_power_pkg::peak_budget, tb_power_pkg::active_cycles,
              tb_power_pkg::unreserved_cycles);
-    $display("[%0d] checked %0d port sections (%0d operations), %0d APB transfers", cycle, board.checked_sections,
-             board.checked_ops, apb.transfers);
+    $display("[%0d] checked %0d port sections (%0d operations), %0d APB transfers, %0d downstream beats by payload width",
+             cycle, board.checked_sections, board.checked_ops, apb.transfers, tb_link_pkg::payload_checked);
     if (failures == 0) begin
       $display("TEST PASSED: %s", test_name);
       $finish;

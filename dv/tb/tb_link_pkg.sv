@@ -83,6 +83,7 @@ package tb_link_pkg;
   int link_losses[MAX_CLUSTERS];
 
   function automatic void hub_reset(int clusters);
+    close_open(clusters);
     for (int c = 0; c < clusters; c++) begin
       ready[c] = 0;
       sync_sent[c] = 0;
@@ -96,6 +97,7 @@ package tb_link_pkg;
   longint unsigned syncs_at[MAX_CLUSTERS][$];
 
   function automatic void hub_sent(int cluster, longint unsigned cycle, link_beat_t beat);
+    check_payload(cluster, cycle, beat);
     if (record) begin
       tb_beat_t entry;
       entry.cycle = cycle;
@@ -126,6 +128,69 @@ package tb_link_pkg;
       sync_sent[cluster] = 0;
       link_losses[cluster]++;
     end
+  endfunction
+
+  // DOWNSTREAM PAYLOAD RULE
+  // Payload bits above a message's payload width must be zero on the hub's pins. Only the
+  // messages without a payload have a known width (0). The others get -1 and are not checked.
+  localparam int FIRST_PAYLOAD_BITS = 34;  // payload bits of a first beat
+  localparam int LATER_PAYLOAD_BITS = 39;  // payload bits of each later beat
+
+  function automatic void down_format(int op, output int beats, output int width);
+    beats = 1;
+    width = -1;
+    case (op)
+      2, 3, 5: beats = 2;  // DN_ELEM, DN_BG, DN_LAUNCH
+      6, 7, 11: width = 0;  // DN_ABORT, DN_CLEAR, DN_RELEASE
+      default: ;
+    endcase
+  endfunction
+
+  int payload_errors;
+  string first_payload_error;
+  int payload_checked;  // message beats checked against a width
+  int open_op[MAX_CLUSTERS] = '{default: -1};  // message in progress on the hub's pins
+  int open_beats[MAX_CLUSTERS];
+  longint unsigned open_last[MAX_CLUSTERS];
+
+  function automatic void close_open(int clusters);
+    for (int c = 0; c < clusters; c++) open_op[c] = -1;
+  endfunction
+
+  function automatic void check_payload(int cluster, longint unsigned cycle, link_beat_t beat);
+    bit [39:0] raw = beat;
+    int beats;
+    int width;
+    int low;
+    int bits;
+
+    if (raw[39]) begin
+      open_op[cluster] = int'(raw[38:34]);
+      open_beats[cluster] = 0;
+    end else if (open_op[cluster] < 0 || cycle != open_last[cluster] + 1) begin
+      open_op[cluster] = -1;
+      return;
+    end
+    open_last[cluster] = cycle;
+    down_format(open_op[cluster], beats, width);
+    if (open_beats[cluster] >= beats) begin
+      open_op[cluster] = -1;
+      return;
+    end
+    low = open_beats[cluster] == 0 ? 0 : FIRST_PAYLOAD_BITS + LATER_PAYLOAD_BITS * (open_beats[cluster] - 1);
+    bits = open_beats[cluster] == 0 ? FIRST_PAYLOAD_BITS : LATER_PAYLOAD_BITS;
+    open_beats[cluster]++;
+    if (width < 0) return;
+    payload_checked++;
+    for (int b = 0; b < bits; b++)
+      if (low + b >= width && raw[b]) begin
+        string text = $sformatf("cycle %0d cluster %0d opcode %0d beat %0d: payload bit %0d set (beat 0x%010h), width %0d",
+                                cycle, cluster, open_op[cluster], open_beats[cluster] - 1, low + b, raw, width);
+        if (payload_errors == 0) first_payload_error = text;
+        payload_errors++;
+        if (payload_errors <= 10) $display("[%0d] LINK PAYLOAD: %s", cycle, text);
+        return;
+      end
   endfunction
 
   function automatic bit all_ready(int clusters);
