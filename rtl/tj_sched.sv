@@ -350,9 +350,11 @@ module tj_sched
           end
         end
 
+        // The work left reaches its register two cycles after the last
+        // cluster's total is read, and the first scan takes it at its start.
         ST_PREP_TOTAL: begin
           index_q <= index_q + 1'b1;
-          if (index_q == 6'(N_CLUSTERS)) begin
+          if (index_q == 6'(N_CLUSTERS + 1)) begin
             state_q <= ST_SCAN;
           end
         end

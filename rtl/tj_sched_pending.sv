@@ -115,7 +115,7 @@ module tj_sched_pending
         end
       end
 
-      total_add_q  <= prep_total_i && index_i != 6'(N_CLUSTERS);
+      total_add_q  <= prep_total_i && int'(index_i) < N_CLUSTERS;
       total_work_q <= '0;
       for (int c = 0; c < N_CLUSTERS; c++) begin
         if (index_i == 6'(c)) begin
