@@ -256,9 +256,9 @@ The tests of ``small.list`` run at 0 and at 4 link stages in each direction (the
 and the default build's list (``small_full.list``) runs its tests at stage counts from 0 to 4.
 The stage count is chosen at run time, so one build serves every count. The testbench's
 real-power check at the collars runs in every test. So does a check at the hub's downstream pins
-that every payload bit above a message's payload width is zero. It covers DN_ABORT, DN_CLEAR and
-DN_RELEASE, whose payload is empty. The message tables of the interface specification name a
-payload struct for every other message but give no width, so those are not checked.
+that every payload bit above a message's payload width is zero, for every downstream message,
+with the widths of the payload table in the interface specification (zero for DN_ABORT, DN_CLEAR
+and DN_RELEASE).
 
 .. list-table::
    :header-rows: 1

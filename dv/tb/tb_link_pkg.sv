@@ -140,8 +140,20 @@ package tb_link_pkg;
     beats = 1;
     width = -1;
     case (op)
-      2, 3, 5: beats = 2;  // DN_ELEM, DN_BG, DN_LAUNCH
+      1: width = 8;  // DN_SYNC
+      2, 3: begin  // DN_ELEM, DN_BG
+        beats = 2;
+        width = 37;
+      end
+      4: width = 30;  // DN_SECTIONS
+      5: begin  // DN_LAUNCH
+        beats = 2;
+        width = 71;
+      end
       6, 7, 11: width = 0;  // DN_ABORT, DN_CLEAR, DN_RELEASE
+      8: width = 8;  // DN_MARK
+      9: width = 5;  // DN_RESULT
+      10: width = 15;  // DN_CHAIN
       default: ;
     endcase
   endfunction
