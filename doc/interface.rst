@@ -2109,9 +2109,10 @@ memories of type t.
 1. The scheduler scans every idle cluster with pending memories. A scan
    that starts in cycle s judges every cluster on the state of cycle s:
    whether the cluster is idle with pending memories, POWER, E and the
-   DIAG gate below. It takes cluster c in cycle s+1+c, and the cluster
-   drops out if it is not idle with pending memories in that cycle too. A
-   cluster takes part only if w fits in BUDGET minus POWER, or alone
+   DIAG gate below. The first scan of a run starts only once E holds the
+   work of every cluster. The scan takes cluster c in cycle s+1+c, and the
+   cluster drops out if it is not idle with pending memories in that cycle
+   too. A cluster takes part only if w fits in BUDGET minus POWER, or alone
    exceeds BUDGET. If no cluster takes part, the next scan starts in cycle
    s + N_CLUSTERS + 9. Otherwise the launch or skip is in cycle
    s + N_CLUSTERS + 19 (21 cycles after s at 2 clusters, 51 at 32), and
