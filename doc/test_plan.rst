@@ -604,6 +604,21 @@ real-power check at the collars runs in every test.
      - ABORT while a failing read on every cycle keeps the cluster's diagnosis buffer full. The
        group's UP_DONE must leave within LINK_ABORT_MAX of DN_ABORT at the cluster's port, with
        the lane ABORTED and at least 12 words still ahead of it, at zero and four stages.
+   * - launch_keys
+     - small_full
+     - Launch decisions of fault-free diagnosis runs, replayed from the keys of the launch policy.
+       Two memories of one type and two of another in cluster 0 and four of a third type in
+       cluster 1 run under POLICY = 9 (``index``, SPARE and ARRAY, budget 127) and POLICY = 0
+       (``full``, ARRAY, budget 45), with weights that keep cluster 0 first by the keys at every
+       one of its decisions. Eleven runs each add a pause of 1 to 11 cycles to the array section,
+       so the cycle in which the released power clears meets every cycle of a scan that finds
+       no cluster (N_CLUSTERS + 9 cycles apart). The launch order must be the one the keys give
+       whatever the groups drew. Every DN_LAUNCH must also name the lowest pending memory of a
+       cluster that can win under the keys, with D taken from the power spans seen at the hub's
+       pins (to two cycles) and a comparison within 2^-12 of equality left open, and must leave
+       at least 7 cycles after the previous UP_DONE. The ``random`` case draws policy, budget, weights (some over the budget), enables, phases
+       and pause for each run, and only the decisions are checked. Results and port sequences
+       are checked against the model.
 
 At full size (fullsize_full), boot_accept at two link stages runs in CI from
 ``fullsize_full.list``. Every cluster holds the same 32 memories of six types, rotated by the

@@ -33,6 +33,7 @@ package tb_tests_pkg;
 `include "tb_tests_abort_copy.svh"
 `include "tb_tests_pause.svh"
 `include "tb_tests_link_lost.svh"
+`include "tb_tests_launch_keys.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -65,6 +66,8 @@ package tb_tests_pkg;
       test = create_pause_test(name);
       if (test != null) return test;
       test = create_link_lost_test(name);
+      if (test != null) return test;
+      test = create_launch_keys_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
