@@ -35,6 +35,7 @@ package tb_tests_pkg;
 `include "tb_tests_link_lost.svh"
 `include "tb_tests_boot_restart.svh"
 `include "tb_tests_payload.svh"
+`include "tb_tests_launch_keys.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -71,6 +72,8 @@ package tb_tests_pkg;
       test = create_boot_restart_test(name);
       if (test != null) return test;
       test = create_payload_test(name);
+      if (test != null) return test;
+      test = create_launch_keys_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
