@@ -146,10 +146,16 @@ Checks bounded or outside CI
   rebooted with every re-test passing. It was not repeated on this
   version, whose RTL differs from 00aeb65 in the fuse controller's commit
   window, the hub's chain owner mux and link port, the REGACC window, the
-  wiring of the open-chain flags and the place of first_set. Apart from
-  REGACC's BUSY, which now stays set one tck cycle longer, none of these
-  acts in a run or pass without a link restart or a clk reset, and no
-  acceptance chip has either.
+  wiring of the open-chain flags, the place of first_set, the loader's
+  watch of link restarts, the zero payload of DN_ABORT, DN_CLEAR and
+  DN_RELEASE, the marker index of the boot load, and the scheduler's scan,
+  which now judges every cluster on the state at its start and waits for
+  the work left before the first scan of a run. The scan change can move
+  which cluster a group goes to and when, which changes no verdict by the
+  specification but changes the order of each chip's groups. The other
+  changes act only on a link restart, a clk reset or a link epoch other
+  than 0 (REGACC's BUSY stays set one tck cycle longer), and no acceptance
+  chip has these.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
   Both passed on the RTL of 839c4ad and were not repeated on this version
@@ -294,9 +300,11 @@ Weaknesses found by reasoning
   top-level test reaches a paused boot load that ends in UPDATE. unit_boot
   paced reaches it with a slow fuse array.
 - **Scheduler estimate.** The specification's Work estimates give the
-  estimate's rules, widths and saturation, but no test in the suite compares
-  the estimates or the launch decisions with them. The top-level tests see
-  them only through test time, and pause_max uses a budget that holds every
+  estimate's rules, widths and saturation. launch_keys compares every
+  launch of its diagnosis runs, where a group holds one memory, with the
+  keys of Launch policy computed from those estimates, but no test compares
+  the estimates themselves or the group sizes with them. The other
+  top-level tests see them only through test time, and pause_max uses a budget that holds every
   group at once, so the order of groups cannot show in it. The model's
   group time, which the test-time bound uses, counts the spare pauses in
   each spare pass that runs, while the estimate counts them once per type.
@@ -328,6 +336,22 @@ Weaknesses found by reasoning
   answer time-out, by meet_reset_launch. A RESULT read taken while the
   group's UP_DONE is already owed, whose wait the owed time shortens (the
   specification's wait-state table), is not driven by any test either.
+
+- **Abort bound with RELEASE.** By our reading of the hub link port, a
+  CTRL write that sets ABORT and RELEASE together and completes in the
+  cycle of a launch sends DN_RELEASE first and DN_LAUNCH after it, so that
+  DN_ABORT's first beat leaves in cycle t+5, one cycle after the bound of
+  the specification's Abort section, and the cmd_o bound would slip by one
+  cycle with it. This has not been simulated, and no test writes both bits
+  at once.
+- **Four-state boot check.** make test-4state (part of make test) runs two
+  boot loads of tj_top, at two clusters of four memories with every option
+  on, in Icarus from unknown initial values. Icarus 13 cannot read our RTL
+  (named assignment patterns in tj_pkg, interface ports, inside), so the
+  test runs a generic netlist that Yosys writes after reading the RTL
+  through slang, which keeps the language's four-state rules for selects.
+  A construct that slang and another four-state simulator read differently
+  would not show. Only the boot is checked this way.
 
 Test failures
 -------------

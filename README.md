@@ -87,6 +87,7 @@ the interface specification (`doc/interface.rst`).
 | `dv/tb/` | Top-level testbench, memory model and tests |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Test lists and the known-failure list |
+| `dv/fourstate/` | Four-state boot testbench, its link responder and driver |
 | `dv/netlist/` | Netlist checks: the parameter printer, the Icarus reset testbench and their driver |
 | `dv/mutants/` | Mutant draw, run and proof scripts |
 | `doc/` | Interface specification, design review, test plan, formal proofs, mutants, known issues |
@@ -95,16 +96,16 @@ the interface specification (`doc/interface.rst`).
 
 ## Build and test
 
-The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
-with Yices and Bitwuzla, eqy, GNU make, Python 3, ccache, lcov and OpenOCD.
-`make model` also needs rumur, the synthesis and netlist targets need the
-OpenROAD flow scripts in `$FLOW_HOME`, and `make netlist-x` needs Icarus
-Verilog 13.
+The flow needs Verilator 5.052, slang, Yosys with `read_slang`, Icarus
+Verilog 13, SymbiYosys with Yices and Bitwuzla, eqy, GNU make, Python 3,
+ccache, lcov and OpenOCD. `make model` also needs rumur, and the synthesis
+and netlist targets need the OpenROAD flow scripts in `$FLOW_HOME`.
 
 ```
 make lint     # Verilator -Wall and slang on both builds, the cluster, the collar and the link pipe
 make elab     # Yosys: no latch, loop, undriven or multiply driven net
-make test     # every unit and top-level test, on both builds
+make test     # every unit and top-level test, on both builds, and make test-4state
+make test-4state # boot loads of a generic tj_top netlist in Icarus from X, marker checked on every link
 make coverage # the tests built with coverage; lines and branches of rtl/ and the cover points
 make formal   # SymbiYosys proofs of dv/formal/ (doc/formal.rst)
 make mutants  # the mutant table, each row against its test
