@@ -523,6 +523,21 @@ real-power check at the collars runs in every test.
        or ERR_LINK when cluster 1 was reset too. Software then loads both chains over APB and
        writes RELEASE, after which every collar is free and every repair register equals the
        model's merge.
+   * - boot_restart_release_edge
+     - small_full
+     - A cluster reset alone at the end of a boot of one pass in key order, at 0, 2 and 4 stages.
+       A reference boot without a reset gives the cycle of repair_done. The end of cluster 0's
+       reset is then swept over every cycle from 12 before to 6 after it, each from a fresh chip
+       reset, with resets of 3, 2 and 1 cycles, so its UP_HELLO reaches the hub in the loader's
+       last busy cycles and in the first cycles after them. A 3-cycle reset that spares the UPDATE
+       answer ends too late to reach the cycle of the DN_RELEASE request, so the shorter resets
+       are needed for it. Each offset must end either with DN_RELEASE on cluster 0's link and its
+       BOOT_CHAIN_ERR bit clear, or with no DN_RELEASE and the bit set. For each reset length, no
+       offset may fail after an earlier one was released, and both outcomes must occur.
+       ERROR must hold ERR_LINK, or ERR_CHAIN when the boot failed, because the two codes can
+       arrive in the same cycle when the link is lost in the loader's last busy cycle. LINK_FAULT
+       must show cluster 0, cluster 1 must be released with the model's merge, and cluster 0
+       must be busy with empty repair ports.
    * - fuse_accumulate, fuse_overflow, fuse_refused_bit, fuse_refused_header
      - small_full
      - Later passes add repairs, overflow and a fifth pass refused before any bit, refused record

@@ -501,6 +501,164 @@ class test_boot_restart_answer_owed extends tb_boot_restart_test;
   endtask
 endclass
 
+// CLUSTER RESET AT THE END OF THE BOOT
+// One pass in key order. Cluster 0 is reset alone with the end of its reset swept cycle by cycle
+// across the end of a reference boot, so its UP_HELLO reaches the hub in the loader's last busy
+// cycles and in the first cycles after them. Each offset must end one of two ways: DN_RELEASE
+// with a clear BOOT_CHAIN_ERR bit, or its bit set with no DN_RELEASE. A later UP_HELLO can only
+// keep the link ready longer, so once an offset is released every later one must be too.
+// The sweep runs with resets of 3, 2 and 1 cycles. A reset must start after the cluster has sent
+// its UPDATE answer, and with 3 cycles its UP_HELLO reaches the hub too late for the cycle in
+// which the loader requests DN_RELEASE, so only the shorter resets reach that cycle.
+class test_boot_restart_release_edge extends tb_boot_restart_test;
+  localparam int FIRST = -12;  // reset end against the reference repair_done
+  localparam int LAST = 6;
+
+  int reference_done;  // cycles from reset release to repair_done
+  int reset_cycles;
+  string outcome[int][int];  // by reset length and offset
+
+  virtual task body();
+    bit ok;
+    tj_fuse_record_t dropped;
+    int offsets[$];
+    int lengths[$] = '{RESET_CYCLES, 2, 1};
+
+    require_fuse(ok);
+    if (!ok) return;
+    process::self().srandom(env.seed);
+    write_image(-1, dropped);
+    if (env.failures != 0) return;
+    $display("[%0d] %0d records, chains of %0d and %0d bits", cycle, store.valid_records(), env.chain_length(0),
+             env.chain_length(1));
+
+    reference();
+    if (env.failures != 0) return;
+    for (int offset = FIRST; offset <= LAST; offset++) offsets.push_back(offset);
+    foreach (lengths[n]) begin
+      reset_cycles = lengths[n];
+      sweep(offsets);
+      check_outcomes(offsets);
+    end
+  endtask
+
+  // Both outcomes, with a single change from failed to released.
+  function void check_outcomes(int offsets[$]);
+    int released = 0;
+    int failed = 0;
+    string text = "";
+    string first_released = "";
+    foreach (offsets[k]) begin
+      string seen = outcome[reset_cycles].exists(offsets[k]) ? outcome[reset_cycles][offsets[k]] : "none";
+      text = {text, $sformatf(" %0d:%s", offsets[k], seen)};
+      if (seen == "released") begin
+        released++;
+        if (first_released == "") first_released = $sformatf("%0d", offsets[k]);
+      end else if (seen == "failed") begin
+        failed++;
+        if (first_released != "")
+          env.fail($sformatf("reset of %0d cycles ending at %0d failed the boot, but the earlier offset %s was released",
+                             reset_cycles, offsets[k], first_released));
+      end
+    end
+    $display("[%0d] outcome of a %0d-cycle reset by its end against the reference repair_done:%s", cycle,
+             reset_cycles, text);
+    env.check(released != 0 && failed != 0,
+              $sformatf("the sweep of a %0d-cycle reset from %0d to %0d missed the end of the boot: %0d offsets released, %0d failed",
+                        reset_cycles, offsets[0], offsets[$], released, failed));
+  endfunction
+
+  task reference();
+    bit ok;
+    up_chain_t reply;
+    longint unsigned cycles[$];
+
+    start_boot();
+    wait_boot_end("reference boot", ok);
+    if (!ok) return;
+    reference_done = boot_cycles;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      longint unsigned at = answer_at(c, LCH_UPDATE, reply);
+      env.check(at != 0 && reply.marker_ok && !reply.refused,
+                $sformatf("reference boot: cluster %0d UPDATE answered in cycle %0d, marker_ok %0d, refused %0d", c, at,
+                          reply.marker_ok, reply.refused));
+      check_commands(c, "LCH_OPEN_PACED LCH_UPDATE", "reference boot");
+      hub_releases(c, 0, cycles);
+      env.check(cycles.size() == 1, $sformatf("reference boot: %0d DN_RELEASE to cluster %0d", cycles.size(), c));
+      if (c == 0 && cycles.size() != 0)
+        $display("[%0d] reference boot: cluster 0 UPDATE answer %0d and DN_RELEASE %0d cycles after reset release, repair_done at %0d",
+                 cycle, at - release_cycle, cycles[0] - release_cycle, boot_cycles);
+      check_busy(c, 0, "reference boot");
+    end
+    check_status(32'h0, ERR_NONE, "reference boot");
+    check_registers(merged, "reference boot");
+  endtask
+
+  virtual task trial(int offset);
+    bit ok;
+    bit [31:0] chain_errors;
+    bit [31:0] word;
+    up_chain_t reply;
+    longint unsigned cycles[$];
+    longint unsigned other[$];
+    longint unsigned start_at;
+    longint unsigned end_at;
+    longint unsigned hello;
+    longint unsigned answered;
+    repair_state_t loaded[int] = merged;
+    int losses;
+    string when = $sformatf("%0d-cycle reset ending at %0d", reset_cycles, offset);
+
+    start_boot();
+    losses = tb_link_pkg::link_losses[0];
+    start_at = release_cycle + longint'(reference_done + offset - reset_cycles);
+    while (cycle < start_at) @(env.sys.cb);
+    env.drive_reset(BLOCK_CLUSTER, 0, 1'b0);
+    env.idle(reset_cycles);
+    env.drive_reset(BLOCK_CLUSTER, 0, 1'b1);
+    end_at = cycle;
+    wait_boot_end(when, ok);
+    if (!ok) return;
+    wait_link_back(0, losses, when, ok);
+    if (!ok) return;
+
+    hello = first_up(0, UP_HELLO, start_at);
+    answered = answer_at(0, LCH_UPDATE, reply);
+    hub_releases(0, 0, cycles);
+    hub_releases(1, 0, other);
+    env.apb.read(REG_BOOT_CHAIN_ERR, chain_errors);
+    $display("[%0d] %s: cluster 0 UPDATE answer %0d, reset %0d to %0d, UP_HELLO %0d, DN_RELEASE %0d, repair_done %0d (cycles after reset release), BOOT_CHAIN_ERR 0x%08h",
+             cycle, when, answered == 0 ? -1 : longint'(answered - release_cycle), start_at - release_cycle,
+             end_at - release_cycle, hello == 0 ? -1 : longint'(hello - release_cycle),
+             cycles.size() == 0 ? -1 : longint'(cycles[0] - release_cycle), boot_cycles, chain_errors);
+
+    // released or failed, never neither and never both
+    if (cycles.size() == 1 && chain_errors == 32'h0) outcome[reset_cycles][offset] = "released";
+    else if (cycles.size() == 0 && chain_errors == 32'h1) outcome[reset_cycles][offset] = "failed";
+    else begin
+      outcome[reset_cycles][offset] = "wrong";
+      env.fail($sformatf("%s: %0d DN_RELEASE to cluster 0 with BOOT_CHAIN_ERR 0x%08h, expected one with 0x0 or none with 0x1",
+                         when, cycles.size(), chain_errors));
+    end
+    $display("[%0d] %s: cluster 0 %s", cycle, when, outcome[reset_cycles][offset]);
+
+    // The loss records ERR_LINK, and a failed boot records ERR_CHAIN as it ends. When the link is
+    // lost in the loader's last busy cycle the two can arrive together, and then ERR_CHAIN is kept.
+    env.check(hello != 0 && hello > end_at, $sformatf("%s: no UP_HELLO from cluster 0 after its reset", when));
+    env.apb.read(REG_ERROR, word);
+    if (chain_errors == 32'h1 && word[3:0] == ERR_CHAIN) check_status(chain_errors, ERR_CHAIN, when);
+    else check_status(chain_errors & 32'h1, ERR_LINK, when);
+    env.apb.read(REG_LINK_FAULT, word);
+    env.check(word == 32'h1, $sformatf("%s: LINK_FAULT 0x%08h, expected 0x00000001", when, word));
+    env.check(other.size() == 1, $sformatf("%s: %0d DN_RELEASE to cluster 1", when, other.size()));
+    check_commands(1, "LCH_OPEN_PACED LCH_UPDATE", when);
+    check_busy(0, 1, when);
+    check_busy(1, 0, when);
+    for (int m = 0; m < N_MEMS; m++) loaded[tb_env::number(0, m)] = '0;
+    check_registers(loaded, when);
+  endtask
+endclass
+
 function automatic tb_test create_boot_restart_test(string name);
   case (name)
     "boot_restart_second_load": begin
@@ -509,6 +667,10 @@ function automatic tb_test create_boot_restart_test(string name);
     end
     "boot_restart_answer_owed": begin
       test_boot_restart_answer_owed t = new();
+      return t;
+    end
+    "boot_restart_release_edge": begin
+      test_boot_restart_release_edge t = new();
       return t;
     end
     default: return null;
