@@ -356,4 +356,22 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-None. ``dv/tests/cases/known_failures.list`` lists no test.
+``dv/tests/cases/known_failures.list`` lists these tests.
+
+- **boot_restart_release_edge** (and its _s0 and _s4 entries). The loader
+  fails a cluster whose link is not ready, or whose port is acting on an
+  UP_HELLO or time-out, in any cycle from the end of the link wait up to
+  its release request. The request sets the port's DN_RELEASE pending in
+  the next cycle. If the port takes the cluster's UP_HELLO in that cycle,
+  it drops the pending DN_RELEASE, as it must for a cluster that has lost
+  its repairs, but the loader has already finished. The cluster then ends
+  the boot with neither DN_RELEASE nor its BOOT_CHAIN_ERR bit, and only
+  ERR_LINK and LINK_FAULT show the restart. No repair is lost without a
+  flag and no collar leaves its busy state, but BOOT_STATUS reports the
+  boot as clean for that cluster. The test sweeps 1, 2 and 3-cycle resets
+  of cluster 0 across the end of the boot and hits this with the UP_HELLO
+  on the hub's pins three cycles before the DN_RELEASE of a boot without
+  reset, at 0, 2 and 4 stages. The mend needs the port to tell the loader
+  whether each DN_RELEASE left before the link was lost (a change of the
+  chain port interface, the link port and the loader), and is not made in
+  this version.
