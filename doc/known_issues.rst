@@ -158,8 +158,7 @@ Checks bounded or outside CI
   chip has these.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
-  Both passed on the RTL of 839c4ad and were not repeated on this version
-  (see the acceptance runs for what changed since). Yosys turns the
+  Both passed on ef45d02, whose RTL is this version's. Yosys turns the
   loader's type map lookups into constant ROMs of up to 2,048 x 4 bits, so
   ``syn/block/config.mk`` raises the flow's RAM size limit to 8,192 bits.
   What the checks leave out:
@@ -184,7 +183,11 @@ Checks bounded or outside CI
   synthesis, where the hold repair could not place its buffers, and it has
   left make pnr. The README's layout table names the commit each block was
   laid out on, and make pnr-same shows the others have the same generic
-  netlist on this version. The full-size figures of tj_cluster, tj_top and
+  netlist on this version. tj_boot and tj_sched are the exception: their
+  logic changed in this version, and their layouts on it had not finished
+  when this list was written, so their rows still name the layouts of
+  2f34de6 and fcda8ca. make pnr has not been run as one command on this
+  version, because it lays out all 20 blocks again. The full-size figures of tj_cluster, tj_top and
   tj_sched come from make synth only, on earlier RTL (see the README).
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
@@ -194,11 +197,20 @@ Checks bounded or outside CI
 Targets missed
 --------------
 
-None. CI takes 20 min 36 s on eight cores and 71 min 24 s on two (see the
-README). The two-core run is 18 min 36 s inside its 90-minute limit, and
-we keep at least 15 minutes of that margin for later tests. Most of the
-two-core time is the bench builds (the full-size bench alone takes about
-15 minutes) and the top-level tests.
+- **Layout of tj_boot and tj_sched on this version.** Both were started
+  on this version's logic and were still in detailed routing when this
+  list was written (see Layout coverage). Their last finished layouts,
+  2f34de6 and fcda8ca, met every target.
+- **CI time not measured on this version.** CI took 20 min 36 s on eight
+  cores and 71 min 24 s on two on 27e6f62 (see the README), 18 min 36 s
+  inside the 90-minute limit. This version adds 19 results to CI. In the
+  ``.ci/run`` of 30499c7, on eight cores shared with two layouts, they took
+  about 1,030 s of test time, 711 s of it the five launch_keys entries.
+  Spread over two cores on an idle machine that is some five to nine
+  minutes more, which leaves less than the 15 minutes of margin we keep for
+  later tests. The two-core run has not been repeated. Most of the
+  two-core time is the bench builds (the full-size bench alone takes about
+  15 minutes) and the top-level tests.
 
 Weaknesses found by reasoning
 -----------------------------

@@ -161,29 +161,30 @@ in each direction.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| March fill, 10N march on 8,192 x 144 mux 16 | at least 99.9% of cycles | 100% (81,920 operations in 81,920 cycles) | `make test` (march_fill, in the `.ci/run` of 27e6f62) |
-| Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,340 against 5,120 cycles) | `make test` (test_time, in the `.ci/run` of 27e6f62) |
-| Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,499 against 16,384 cycles) | `make test` (test_time, in the `.ci/run` of 27e6f62) |
-| Test time, MIX_C | at most 115% of the model's bound | 105.6% (72,293 against 68,438 cycles) | `make test` (test_time, in the `.ci/run` of 27e6f62) |
-| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,553 to 5,549, 2,561 to 5,557 and 2,569 to 5,565 cycles at 0, 2 and 4 stages, and 2,783 to 5,793 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,257 cycles at 2 stages, and 3,271 and 3,319 at 0 and 4 stages on the RTL of 00aeb65 (not repeated) | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
+| March fill, 10N march on 8,192 x 144 mux 16 | at least 99.9% of cycles | 100% (81,920 operations in 81,920 cycles) | `make test` (march_fill, in the `.ci/run` of 30499c7) |
+| Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,341 against 5,120 cycles) | `make test` (test_time, in the `.ci/run` of 30499c7) |
+| Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,500 against 16,384 cycles) | `make test` (test_time, in the `.ci/run` of 30499c7) |
+| Test time, MIX_C | at most 115% of the model's bound | 105.7% (72,320 against 68,438 cycles) | `make test` (test_time, in the `.ci/run` of 30499c7) |
+| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,553 to 5,549, 2,561 to 5,557 and 2,569 to 5,565 cycles at 0, 2 and 4 stages, and 2,783 to 5,793 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,257 cycles at 2 stages (in the `.ci/run` of 30499c7), and 3,271 and 3,319 at 0 and 4 stages on the RTL of 00aeb65 (not repeated) | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,315 cycles, on the RTL of 00aeb65 (not repeated) | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: all 2,000 chips, 0 disagreements, 1,558 fuse passes programmed, decoded and rebooted with every check passing; both on the RTL of 00aeb65 (not repeated, see the known issues) | `make accept` |
-| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,661 of 4,677), 98.2% of branches (1,970 of 2,007) | `make coverage` (in the `.ci/run` of 27e6f62) |
-| Test plan cover points | every point hit | 152 of 152 | `make coverage` (in the `.ci/run` of 27e6f62) |
-| Formal proofs | every property proved | all 19 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of 27e6f62) |
+| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,675 of 4,691), 98.2% of branches (1,976 of 2,013) | `make coverage` (in the `.ci/run` of 30499c7) |
+| Test plan cover points | every point hit | 152 of 152 | `make coverage` (in the `.ci/run` of 30499c7) |
+| Formal proofs | every property proved | all 19 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of 30499c7) |
 | tj_bira setup slack at 400 MHz | no negative slack | +884 ps, hold +95 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps, hold +100 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,453 cells, +1,288 ps, hold +75 ps, on 00aeb65, whose cluster RTL differs from this version's only by a package function the cluster does not use (not repeated) | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 590,017 cells, +678 ps, hold +55 ps, on the RTL of 00aeb65 (not repeated) | `make synth-top` |
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 97,501 cells, +718 ps (hold +74 ps), on a6ea297 (not repeated; at two clusters of four memories its generic netlist is this version's, by `make pnr-same-sched`) | `make synth-sched` |
-| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles in 224 s, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL, on 839c4ad (not repeated) | `make netlist-test` (outside CI) |
-| Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on 839c4ad (not repeated) | `make netlist-x` (outside CI) |
+| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL, on ef45d02, whose RTL is this version's | `make netlist-test` (outside CI) |
+| Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on ef45d02, whose RTL is this version's | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine (the model is unchanged in this version) | `make model` (outside CI) |
-| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of 27e6f62) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of this version (tj_fuse, tj_hub_chain, tj_hub_link, tj_tap and the flat tj_cluster laid out on it, the other 15 shown by `make pnr-same` to have it) | `make pnr` |
-| CI time on eight cores | about 30 minutes | 20 min 36 s for a clean clone of 27e6f62 on an otherwise idle machine, empty HOME, cold compiler cache, 459 passed and 0 failed | `.ci/run` |
-| CI time on two cores | at most 90 minutes | 71 min 24 s for the same clean clone pinned to two cores with taskset on an otherwise idle machine, 459 passed and 0 failed, 18 min 36 s inside the limit | `.ci/run` |
+| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of 30499c7) |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one but tj_boot and tj_sched with the logic of this version (tj_hub_chain, tj_hub_link, tj_sched_scan and tj_tap laid out on it or on a commit that `make pnr-same` shows to have it, the other 14 shown by `make pnr-same` to have it). tj_boot and tj_sched were being laid out again on this version's logic when these figures were written, so their rows name the older commits 2f34de6 and fcda8ca (see the known issues) | `make pnr` |
+| CI time on eight cores | about 30 minutes | 20 min 36 s for a clean clone of 27e6f62 on an otherwise idle machine, empty HOME, cold compiler cache, 459 passed and 0 failed (not repeated on this version) | `.ci/run` |
+| CI time on two cores | at most 90 minutes | 71 min 24 s for the same clean clone pinned to two cores with taskset on an otherwise idle machine, 459 passed and 0 failed, 18 min 36 s inside the limit (not repeated on this version, see the known issues) | `.ci/run` |
+| CI of this version | every check passes | 475 passed and 3 failed, the 3 being the listed known failures, in 56 min 13 s for a clean clone of 30499c7 on eight cores shared with two layouts and the netlist checks, so not a figure of CI time | `.ci/run` |
 
 ### Layout
 
@@ -219,9 +220,12 @@ flow's reports. A block must stay under 40,000 cells, so:
 - tj_top with every option on has 126,763 cells even at two clusters of
   four memories, so the hub is laid out unit by unit, each through a
   flat-port shell in `syn/hub/` at two clusters of four memories. tj_tap
-  holds both clock crossings, which the SDC bounds to one clk period. The
-  pin-heavy shells get a lower utilization so their pins fit around the
-  die.
+  holds both clock crossings, which the SDC bounds to one clk period. As
+  IEEE 1149.1 times them, tms and tdi are constrained from the falling
+  edge of tck and tdo and tdo_en to the rising edge, so each path has half
+  a tck period less its 4 ns external delay. The worst of them, tdo_en,
+  has +5,697 ps at WC. The pin-heavy shells get a lower utilization so
+  their pins fit around the die.
 - tj_sched is laid out whole through its shell at two clusters of four
   memories, synthesized flat (pnr-sched), which also places the
   repair-done flop and the OR gates that tj_top's wiring leaves to it.
@@ -233,11 +237,14 @@ flow's reports. A block must stay under 40,000 cells, so:
 
 Cells are the standard cells after routing, tap cells and buffers
 included. The commit column names a commit whose RTL, shell and layout
-settings the block was laid out from. For all 20 blocks, `make
-pnr-same-<block> OLD=<commit>` synthesized the block at that commit and on
-the RTL of this version to generic gates, with the slang options that
-`syn/block/config.mk` gives the flow, and the two netlists were the same
-text. top-wiring-min and top-wiring-full pass on this version.
+settings the block was laid out from. For the 18 blocks other than
+tj_boot and tj_sched, `make pnr-same-<block> OLD=<commit>` synthesized the
+block at that commit and on the RTL of this version to generic gates, with
+the slang options that `syn/block/config.mk` gives the flow, and the two
+netlists were the same text. For 14 of them the second tree was d0bb004,
+whose RTL differs from this version's only in three files that none of
+those blocks reads (`tj_hub_chain_mux`, `tj_sched`, `tj_sched_pending`).
+top-wiring-min and top-wiring-full pass on this version.
 
 | Block | Size | Corner | Cells | Area (um^2) | Utilization | Setup WNS (ps) | Hold WNS (ps) | Router DRC | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -261,18 +268,18 @@ text. top-wiring-min and top-wiring-full pass on this version.
 | tj_cluster_diag | as built | BC | 15,041 | 2,045 | 42% | +1,441 | +43.5 | 0 | c2fa9f3 | `make pnr` (pnr-cluster_diag) |
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | WC | 5,186 | 4,673 | 42% | +1,471 | +40.4 | 0 | 3512083 | `make pnr` (pnr-diag) |
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 3512083 | `make pnr` (pnr-diag) |
-| tj_tap | 2 clusters | WC | 4,980 | 737 | 43% | +1,465 | +30.4 | 0 | c67df37 | `make pnr` (pnr-tap) |
-| tj_tap | 2 clusters | BC | 4,980 | 737 | 43% | +1,742 | +25.7 | 0 | c67df37 | `make pnr` (pnr-tap) |
+| tj_tap | 2 clusters | WC | 4,980 | 737 | 43% | +1,465 | +30.4 | 0 | f996214 | `make pnr` (pnr-tap) |
+| tj_tap | 2 clusters | BC | 4,980 | 737 | 43% | +1,742 | +25.7 | 0 | f996214 | `make pnr` (pnr-tap) |
 | tj_sched | 2 clusters of 4 memories, flat | WC | 36,098 | 4,440 | 41% | +535 | +62.8 | 0 | fcda8ca | `make pnr` (pnr-sched) |
 | tj_sched | 2 clusters of 4 memories, flat | BC | 36,098 | 4,440 | 41% | +1,372 | +39.4 | 0 | fcda8ca | `make pnr` (pnr-sched) |
 | tj_sched_cmp | as built | WC | 5,869 | 639 | 41% | +816 | +27.7 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_cmp | as built | BC | 5,869 | 639 | 41% | +1,476 | +43.4 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
-| tj_sched_scan | 2 clusters of 4 memories, empty type map | WC | 7,821 | 890 | 42% | +883 | +43.2 | 0 | 321f209 | `make pnr` (pnr-sched_scan) |
-| tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,821 | 890 | 42% | +1,500 | +34.9 | 0 | 321f209 | `make pnr` (pnr-sched_scan) |
-| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,911 | 235 | 43% | +1,201 | +61.8 | 0 | dac458b | `make pnr` (pnr-hub_chain) |
-| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,911 | 235 | 43% | +1,364 | +50.6 | 0 | dac458b | `make pnr` (pnr-hub_chain) |
-| tj_hub_link | as built | WC | 6,611 | 742 | 30% | +1,228 | +25.1 | 0 | dac458b | `make pnr` (pnr-hub_link) |
-| tj_hub_link | as built | BC | 6,611 | 742 | 30% | +1,685 | +43.3 | 0 | dac458b | `make pnr` (pnr-hub_link) |
+| tj_sched_scan | 2 clusters of 4 memories, empty type map | WC | 7,989 | 922 | 42% | +937 | +45.0 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
+| tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,989 | 922 | 42% | +1,518 | +41.7 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
+| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,883 | 230 | 43% | +1,219 | +63.4 | 0 | fd53026 | `make pnr` (pnr-hub_chain) |
+| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,883 | 230 | 43% | +1,367 | +51.4 | 0 | fd53026 | `make pnr` (pnr-hub_chain) |
+| tj_hub_link | as built | WC | 6,520 | 735 | 31% | +1,262 | +28.3 | 0 | d0bb004 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | BC | 6,520 | 735 | 31% | +1,672 | +43.8 | 0 | d0bb004 | `make pnr` (pnr-hub_link) |
 | tj_fuse | 2 clusters of 4 memories | WC | 8,077 | 1,035 | 41% | +1,249 | +47.1 | 0 | dac458b | `make pnr` (pnr-fuse) |
 | tj_fuse | 2 clusters of 4 memories | BC | 8,077 | 1,035 | 41% | +1,376 | +43.6 | 0 | dac458b | `make pnr` (pnr-fuse) |
 | tj_boot | 2 clusters of 4 memories | WC | 26,712 | 3,380 | 40% | +368 | +57.9 | 0 | 2f34de6 | `make pnr` (pnr-boot) |
