@@ -131,8 +131,8 @@ package tb_link_pkg;
   endfunction
 
   // DOWNSTREAM PAYLOAD RULE
-  // Payload bits above a message's payload width must be zero on the hub's pins. Only the
-  // messages without a payload have a known width (0). The others get -1 and are not checked.
+  // Payload bits above a message's payload width must be zero on the hub's pins. An opcode
+  // the specification does not define gets width -1 and is not checked.
   localparam int FIRST_PAYLOAD_BITS = 34;  // payload bits of a first beat
   localparam int LATER_PAYLOAD_BITS = 39;  // payload bits of each later beat
 
