@@ -3633,8 +3633,11 @@ and it is not loaded again. Its cluster fails the boot, and the other
 clusters are released without waiting for it.
 
 The loader is busy from the first cycle after rst_n rises. It requests
-DN_RELEASE in its last busy cycle, and its done output, which sets
-repair_done, rises in the next one. repair_done must rise within 6,000
+DN_RELEASE for every cluster that has not failed and then waits as
+`Chains and links`_ describes. A DN_RELEASE leaves in the cycle after its
+request at the earliest, and the loader's done output, which sets
+repair_done, rises in the cycle after the last one has left, so at the
+earliest two cycles after the request. repair_done must rise within 6,000
 cycles of reset release with 1,024 memories and 150 records, for every
 layout of types and records.
 
@@ -3675,9 +3678,19 @@ LCH_UPDATE or LCH_CLOSE, and only while its link is ready. A cluster fails
 the boot, with its bit in BOOT_CHAIN_ERR, when its OPEN, LCH_UPDATE or
 LCH_CLOSE is refused, when the check of its LCH_UPDATE fails (see `Marker
 and update`_), when it has a late record in the second load, or when its
-link is not ready in any cycle after the link wait, up to the cycle in which
-the loader requests DN_RELEASE, whether or not a command is still owed to
-it. A failed cluster gets no DN_RELEASE.
+link is not ready in any cycle after the link wait until its DN_RELEASE has
+left the hub, whether or not a command is still owed to it. A failed cluster
+gets no DN_RELEASE, and every other cluster gets exactly one.
+
+The hub's link port drops a DN_RELEASE that is still waiting when the link
+is lost, so the loader stays busy until each DN_RELEASE it requested has
+left or its link was lost. The cycle in which the port acts on an UP_HELLO
+or a time-out counts as a cycle without a ready link, also when a DN_RELEASE
+leaves in it, because the cluster takes no message before its next DN_SYNC.
+A cluster reset whose UP_HELLO reaches the hub after the cluster's
+DN_RELEASE has left is a restart after the boot. The cluster ignores that
+DN_RELEASE, its collars stay busy, and only ERR_LINK and LINK_FAULT show it
+(see `Cluster reset alone`_).
 
 A reset of the hub during boot stops the boot, and it starts again from
 the link wait after the reset ends. The link restart closes every open

@@ -27,6 +27,7 @@ module tj_boot
     BT_STREAM,   // merge, lead and shift
     BT_UPDATE,
     BT_RELEASE,
+    BT_SEND,     // until every DN_RELEASE has left or its link is lost
     BT_DONE
   } boot_state_e;
 
@@ -40,6 +41,7 @@ module tj_boot
   logic [N_CLUSTERS-1:0] cmd_marker_ok;
   logic [N_CLUSTERS-1:0] cmd_req;
   logic [N_CLUSTERS-1:0] release_req;
+  logic [N_CLUSTERS-1:0] release_sent;
   logic [N_CLUSTERS-1:0] shift;
   logic [N_CLUSTERS-1:0] shift_data;
   logic [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len;
@@ -57,6 +59,7 @@ module tj_boot
     assign chain[c].cmd_length = cmd_req[c] && command[c] inside {LCH_OPEN, LCH_OPEN_PACED} ?
         chain_len[c] : '0;
     assign chain[c].release_req = release_req[c];
+    assign release_sent[c] = chain[c].release_sent;
     assign chain[c].shift = shift[c] && link_ready[c];
     assign chain[c].shift_data = shift_data[c];
     assign out_unused[c] = chain[c].out_valid ^ chain[c].out_data;
@@ -253,6 +256,7 @@ module tj_boot
   logic [N_CLUSTERS-1:0] chain_err_q;
   logic [N_CLUSTERS-1:0] reload_q;  // closed after a late record
   logic [N_CLUSTERS-1:0] closing_q;
+  logic [N_CLUSTERS-1:0] owed_q;  // DN_RELEASE requested and not yet sent
   logic [APPLIED_W-1:0] applied_q;
   logic err_valid_q;
   error_e err_code_q;
@@ -263,8 +267,11 @@ module tj_boot
   logic drained;
 
   // A link restart after the link wait fails the cluster, also when no
-  // command is left for it, because its repair state is gone.
-  assign link_lost = state_q inside {BT_CHECK, BT_STREAM, BT_UPDATE, BT_RELEASE} ? ~link_ready : '0;
+  // command is left for it, because its repair state is gone. That holds
+  // until its DN_RELEASE has left, since the port drops a DN_RELEASE still
+  // waiting when the link is lost.
+  assign link_lost = state_q inside {BT_CHECK, BT_STREAM, BT_UPDATE, BT_RELEASE} ? ~link_ready
+      : state_q == BT_SEND ? ~link_ready & owed_q : '0;
   assign commanding = state_q inside {BT_CHECK, BT_STREAM, BT_UPDATE};
   assign cmd_req = commanding ? ~sent_q & ~cmd_busy : '0;
   assign all_answered = &(answered_q | (cmd_ack & sent_q));
@@ -290,6 +297,7 @@ module tj_boot
       chain_err_q <= '0;
       reload_q <= '0;
       closing_q <= '0;
+      owed_q <= '0;
       retry_q <= 1'b0;
       applied_q <= '0;
       err_valid_q <= 1'b0;
@@ -362,6 +370,15 @@ module tj_boot
             answered_q <= ~reload_q;
             state_q <= BT_CHECK;
           end else begin
+            owed_q <= release_req;
+            state_q <= BT_SEND;
+          end
+        end
+
+        // A DN_RELEASE leaves at the earliest in the cycle after its request.
+        BT_SEND: begin
+          owed_q <= owed_q & ~(link_lost | release_sent);
+          if ((owed_q & ~(link_lost | release_sent)) == '0) begin
             if ((chain_err_q | link_lost) != '0) begin
               err_valid_q <= 1'b1;
               err_code_q  <= ERR_CHAIN;

@@ -11,6 +11,7 @@ interface tj_chain_port_if;
   logic                   cmd_refused;  // with cmd_ack: refused by the cluster, or the link is not ready
   logic                   cmd_marker_ok;  // with cmd_ack of LCH_UPDATE, LCH_OPEN_ALL or LCH_OPEN_NEW
   logic                   release_req;  // one cycle, repair-done to the cluster's collars
+  logic                   release_sent;  // one cycle, a DN_RELEASE left for the cluster
 
   // BIT STREAM
   logic                   shift;  // one bit into the chain this cycle
@@ -23,12 +24,12 @@ interface tj_chain_port_if;
 
   modport master(
       output cmd_req, output cmd, output cmd_length, input cmd_busy, input cmd_ack, input cmd_refused,
-      input cmd_marker_ok, output release_req, output shift, output shift_data, input out_valid,
+      input cmd_marker_ok, output release_req, input release_sent, output shift, output shift_data, input out_valid,
       input out_data, input ready
   );
   modport link(
       input cmd_req, input cmd, input cmd_length, output cmd_busy, output cmd_ack, output cmd_refused,
-      output cmd_marker_ok, input release_req, input shift, input shift_data, output out_valid,
+      output cmd_marker_ok, input release_req, output release_sent, input shift, input shift_data, output out_valid,
       output out_data, output ready
   );
 endinterface

@@ -84,6 +84,7 @@ module tj_hub_chain_mux (
   assign boot.cmd_marker_ok   = cmd_marker_ok;
   assign boot.out_valid       = link.out_valid && boot_sel_i;
   assign boot.out_data        = link.out_data;
+  assign boot.release_sent    = link.release_sent;
 
   assign fuse.ready           = link.ready;
   assign fuse.cmd_busy        = cmd_busy || !fuse_sel_i || boot_sel_i;
@@ -92,6 +93,7 @@ module tj_hub_chain_mux (
   assign fuse.cmd_marker_ok   = cmd_marker_ok;
   assign fuse.out_valid       = link.out_valid && fuse_sel_i && !boot_sel_i;
   assign fuse.out_data        = link.out_data;
+  assign fuse.release_sent    = link.release_sent;
 
   assign engine.ready         = link.ready;
   assign engine.cmd_busy      = cmd_busy || !engine_sel;
@@ -100,5 +102,6 @@ module tj_hub_chain_mux (
   assign engine.cmd_marker_ok = cmd_marker_ok;
   assign engine.out_valid     = link.out_valid && engine_sel;
   assign engine.out_data      = link.out_data;
+  assign engine.release_sent  = link.release_sent;
 
 endmodule

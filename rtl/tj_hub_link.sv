@@ -315,6 +315,7 @@ module tj_hub_link
   end
 
   assign sync_sent  = sync_pick;
+  assign chain.release_sent = release_pick;
   assign item_taken = item_pick;
 
   // GROUP

@@ -22,6 +22,8 @@ module tj_boot_chk
     input logic        [N_CLUSTERS-1:0] cmd_refused,
     input logic        [N_CLUSTERS-1:0] cmd_marker_ok,
     input logic        [N_CLUSTERS-1:0] release_req,
+    input logic        [N_CLUSTERS-1:0] release_sent,
+    input logic        [N_CLUSTERS-1:0] chain_err,
     input logic        [N_CLUSTERS-1:0] shift,
     input logic        [N_CLUSTERS-1:0] shift_data
 );
@@ -169,8 +171,31 @@ module tj_boot_chk
   a_release_found :
   assert property (@(posedge clk) disable iff (!rst_n) (release_req & ~found_q) == '0);
 
+  // RELEASE OUTCOME
+  // Each cluster ends the boot either released, its DN_RELEASE sent while
+  // its link was ready, or failed with its BOOT_CHAIN_ERR bit, never both
+  // and never neither.
+  logic requested_q;
+  logic [N_CLUSTERS-1:0] owed_q;
+  logic [N_CLUSTERS-1:0] released_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      requested_q <= 1'b0;
+      owed_q <= '0;
+      released_q <= '0;
+    end else begin
+      requested_q <= requested_q || release_req != '0;
+      owed_q <= (owed_q & ~release_sent & link_ready) | release_req;
+      released_q <= released_q | (owed_q & release_sent & link_ready);
+    end
+  end
+
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n) release_req != '0 |=> release_req == '0 && done_o);
+  assert property (@(posedge clk) disable iff (!rst_n) release_req != '0 |-> !requested_q);
+
+  a_released_or_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) done_o |-> (released_q ^ chain_err) == '1 && owed_q == '0);
 
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n) done_o |=> done_o && !busy_o);
@@ -198,6 +223,8 @@ bind tj_boot tj_boot_chk #(
     .cmd_refused  (cmd_refused),
     .cmd_marker_ok(cmd_marker_ok),
     .release_req  (release_req),
+    .release_sent (release_sent),
+    .chain_err    (chain_err_q),
     .shift        (shift),
     .shift_data   (shift_data)
 );

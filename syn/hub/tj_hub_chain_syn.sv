@@ -33,6 +33,7 @@ module tj_hub_chain_syn
     output logic                          boot_cmd_refused_o,
     output logic                          boot_cmd_marker_ok_o,
     input  logic                          boot_release_req_i,
+    output logic                          boot_release_sent_o,
     input  logic                          boot_shift_i,
     input  logic                          boot_shift_data_i,
     output logic                          boot_out_valid_o,
@@ -49,6 +50,7 @@ module tj_hub_chain_syn
     output logic                          fuse_cmd_refused_o,
     output logic                          fuse_cmd_marker_ok_o,
     input  logic                          fuse_release_req_i,
+    output logic                          fuse_release_sent_o,
     input  logic                          fuse_shift_i,
     input  logic                          fuse_shift_data_i,
     output logic                          fuse_out_valid_o,
@@ -64,6 +66,7 @@ module tj_hub_chain_syn
     input  logic                          link_cmd_refused_i,
     input  logic                          link_cmd_marker_ok_i,
     output logic                          link_release_req_o,
+    input  logic                          link_release_sent_i,
     output logic                          link_shift_o,
     output logic                          link_shift_data_o,
     input  logic                          link_out_valid_i,
@@ -99,6 +102,7 @@ module tj_hub_chain_syn
   assign boot_cmd_refused_o = boot.cmd_refused;
   assign boot_cmd_marker_ok_o = boot.cmd_marker_ok;
   assign boot.release_req = boot_release_req_i;
+  assign boot_release_sent_o = boot.release_sent;
   assign boot.shift = boot_shift_i;
   assign boot.shift_data = boot_shift_data_i;
   assign boot_out_valid_o = boot.out_valid;
@@ -114,6 +118,7 @@ module tj_hub_chain_syn
   assign fuse_cmd_refused_o = fuse.cmd_refused;
   assign fuse_cmd_marker_ok_o = fuse.cmd_marker_ok;
   assign fuse.release_req = fuse_release_req_i;
+  assign fuse_release_sent_o = fuse.release_sent;
   assign fuse.shift = fuse_shift_i;
   assign fuse.shift_data = fuse_shift_data_i;
   assign fuse_out_valid_o = fuse.out_valid;
@@ -129,6 +134,7 @@ module tj_hub_chain_syn
   assign link.cmd_refused = link_cmd_refused_i;
   assign link.cmd_marker_ok = link_cmd_marker_ok_i;
   assign link_release_req_o = link.release_req;
+  assign link.release_sent = link_release_sent_i;
   assign link_shift_o = link.shift;
   assign link_shift_data_o = link.shift_data;
   assign link.out_valid = link_out_valid_i;

@@ -50,6 +50,7 @@ module tj_hub_link_syn
     output logic                          chain_cmd_refused_o,
     output logic                          chain_cmd_marker_ok_o,
     input  logic                          chain_release_req_i,
+    output logic                          chain_release_sent_o,
     input  logic                          chain_shift_i,
     input  logic                          chain_shift_data_i,
     output logic                          chain_out_valid_o,
@@ -110,6 +111,7 @@ module tj_hub_link_syn
   assign chain_cmd_refused_o = chain.cmd_refused;
   assign chain_cmd_marker_ok_o = chain.cmd_marker_ok;
   assign chain.release_req = chain_release_req_i;
+  assign chain_release_sent_o = chain.release_sent;
   assign chain.shift = chain_shift_i;
   assign chain.shift_data = chain_shift_data_i;
   assign chain_out_valid_o = chain.out_valid;

@@ -20,6 +20,7 @@ module fv_chainmux
     input logic link_out_valid,
     input logic link_out_data,
     input logic link_ready,
+    input logic link_release_sent,
     input logic link_accept,
     output logic pending  // a command waits, at the port or held back
 );
@@ -48,6 +49,7 @@ module fv_chainmux
   logic [2:0] refused;
   logic [2:0] marker_ok;
   logic [2:0] out_valid;
+  logic [2:0] release_sent;
   logic [2:0] owner;
 
   for (genvar p = 0; p < 3; p++) begin : g_port
@@ -62,6 +64,7 @@ module fv_chainmux
     assign refused[p] = port[p].cmd_refused;
     assign marker_ok[p] = port[p].cmd_marker_ok;
     assign out_valid[p] = port[p].out_valid;
+    assign release_sent[p] = port[p].release_sent;
   end
 
   // LINK PORT MODEL
@@ -76,6 +79,7 @@ module fv_chainmux
   assign link.out_valid = link_out_valid;
   assign link.out_data = link_out_data;
   assign link.ready = link_ready;
+  assign link.release_sent = link_release_sent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,6 +166,9 @@ module fv_chainmux
                                 link.shift == |(shift & owner));
       a_owner_data : assert (!link.shift || link.shift_data == |(shift_data & owner));
       a_ready_only : assert (!link.cmd_req || link_ready);
+      // Release requests of every owner reach the port, and its answer every owner.
+      a_release :
+      assert (link.release_req == |release_req && release_sent == {3{link_release_sent}});
     end
     if (rst_n && !init_q) begin
       a_answer_kept :

@@ -46,6 +46,10 @@ module tb_boot_bench
   logic [N_CLUSTERS-1:0] cmd_refused;
   logic [N_CLUSTERS-1:0] cmd_marker_ok;
   logic [N_CLUSTERS-1:0] release_req;
+  logic [N_CLUSTERS-1:0] release_sent;
+  logic [N_CLUSTERS-1:0] release_pend;
+  int release_hold[N_CLUSTERS];
+  int release_hold_max;  // +release_hold: DN_RELEASE of cluster c waits c mod (this + 1) cycles
   logic [N_CLUSTERS-1:0] shift;
   logic [N_CLUSTERS-1:0] shift_data;
   logic [N_CLUSTERS-1:0] link_ready;
@@ -68,6 +72,19 @@ module tb_boot_bench
     assign chain[c].cmd_refused = cmd_refused[c];
     assign chain[c].cmd_marker_ok = cmd_marker_ok[c];
     assign release_req[c] = chain[c].release_req;
+    assign chain[c].release_sent = release_sent[c];
+    // Like the hub's link port: DN_RELEASE leaves at the earliest in the cycle
+    // after its request, may wait behind other messages (+release_hold), and is
+    // dropped when the link is lost first.
+    assign release_sent[c] = release_pend[c] && release_hold[c] == 0 && link_ready[c];
+    always @(posedge clk) begin
+      if (!rst_n || !link_ready[c] || release_sent[c]) release_pend[c] <= 1'b0;
+      if (release_hold[c] != 0) release_hold[c] <= release_hold[c] - 1;
+      if (rst_n && release_req[c] && link_ready[c]) begin
+        release_pend[c] <= 1'b1;
+        release_hold[c] <= c % (release_hold_max + 1);
+      end
+    end
     assign shift[c] = chain[c].shift;
     assign shift_data[c] = chain[c].shift_data;
     assign chain[c].out_valid = 1'b0;
@@ -326,10 +343,8 @@ module tb_boot_bench
         end
 
 
-        if (release_req[c]) begin
-          releases[c]++;
-          if (release_at[c] < 0) release_at[c] = since_reset;
-        end
+        if (release_req[c] && release_at[c] < 0) release_at[c] = since_reset;
+        if (release_sent[c]) releases[c]++;
       end
     end
   end
@@ -1202,6 +1217,7 @@ module tb_boot_bench
     foreach (type_table[t]) type_table[t] = '0;
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("cases=%d", cases)) cases = 40;
+    if (!$value$plusargs("release_hold=%d", release_hold_max)) release_hold_max = 0;
     if (!$value$plusargs("stages=%d", link_stages)) link_stages = 2;
     if (!$value$plusargs("fuse_latency=%d", budget_latency)) budget_latency = 4;
 
