@@ -3634,10 +3634,12 @@ clusters are released without waiting for it.
 
 The loader is busy from the first cycle after rst_n rises. It requests
 DN_RELEASE for every cluster that has not failed and then waits as
-`Chains and links`_ describes. A DN_RELEASE leaves in the cycle after its
-request at the earliest, and the loader's done output, which sets
-repair_done, rises in the cycle after the last one has left, so at the
-earliest two cycles after the request. repair_done must rise within 6,000
+`Chains and links`_ describes. Its done output, which sets repair_done,
+rises in the cycle in which the last DN_RELEASE of the boot is on
+link_dn_valid, or in the cycle after the last link it waits for is lost,
+and two cycles after the request when it requests none. On an idle port a
+DN_RELEASE is on link_dn_valid two cycles after its request. repair_done
+must rise within 6,000
 cycles of reset release with 1,024 memories and 150 records, for every
 layout of types and records.
 
@@ -3680,17 +3682,17 @@ LCH_CLOSE is refused, when the check of its LCH_UPDATE fails (see `Marker
 and update`_), when it has a late record in the second load, or when its
 link is not ready in any cycle after the link wait until its DN_RELEASE has
 left the hub, whether or not a command is still owed to it. A failed cluster
-gets no DN_RELEASE, and every other cluster gets exactly one.
+gets no DN_RELEASE from the boot, and every other cluster gets exactly one.
 
-The hub's link port drops a DN_RELEASE that is still waiting when the link
-is lost, so the loader stays busy until each DN_RELEASE it requested has
-left or its link was lost. The cycle in which the port acts on an UP_HELLO
-or a time-out counts as a cycle without a ready link, also when a DN_RELEASE
-leaves in it, because the cluster takes no message before its next DN_SYNC.
-A cluster reset whose UP_HELLO reaches the hub after the cluster's
+Because the port drops a DN_RELEASE that is still waiting when the link is
+lost (see `Link status`_), the loader stays busy until each DN_RELEASE it
+requested has left or the link of its cluster was lost. The cycle in which
+the port acts on an UP_HELLO or a time-out counts as a cycle without a
+ready link. A cluster reset that the port acts on after the cluster's
 DN_RELEASE has left is a restart after the boot. The cluster ignores that
-DN_RELEASE, its collars stay busy, and only ERR_LINK and LINK_FAULT show it
-(see `Cluster reset alone`_).
+DN_RELEASE, because it takes no message before its next DN_SYNC, so its
+collars stay busy, and only ERR_LINK and LINK_FAULT show the restart (see
+`Cluster reset alone`_).
 
 A reset of the hub during boot stops the boot, and it starts again from
 the link wait after the reset ends. The link restart closes every open
@@ -3719,8 +3721,8 @@ records before the start       480 to    every record merged, or the store
                                650       nearly full
 shift                          4,255     marker and 2,112 data bits, two
                                          cycles apart
-update and release             15        LCH_UPDATE round trip, DN_RELEASE
-total, worst layout            5,557     unit_boot stuck_enable in make test
+update and release             16        LCH_UPDATE round trip, DN_RELEASE
+total, worst layout            5,558     unit_boot stuck_enable in make test
 ============================== ========= ======================================
 
 Every budget case of unit_boot (make test) measured the figures below, in
@@ -3733,26 +3735,27 @@ once, and a case with several boots gives the range over them.
 ========================= ================ ================ ================
 Case                      0 stages         2 stages         4 stages
 ========================= ================ ================ ================
-budget_1, budget_2        5,379 and 5,397  5,387 and 5,405  5,395 and 5,413
-budget_mixed              5,467            5,475            5,483
-budget_crowded            5,387            5,395            5,403
-budget_types              2,553 and 2,915  2,561 and 2,923  2,569 and 2,931
-budget_pr1                5,361            5,369            5,377
-budget_pr2                5,487            5,495            5,503
-budget_pr3a, budget_pr3b  5,493 and 5,489  5,501 and 5,497  5,509 and 5,505
-budget_one_cluster        5,267            5,275            5,283
-budget_four_passes        5,547            5,555            5,563
-budget_dense_fields       2,591            2,599            2,607
-budget_reset              5,487 to 5,493   5,495 to 5,501   5,503 to 5,509
-stuck_enable              5,399 to 5,549   5,407 to 5,557   5,415 to 5,565
-stuck_enable_high         5,443 to 5,487   5,451 to 5,495   5,459 to 5,503
+budget_1, budget_2        5,380 and 5,398  5,388 and 5,406  5,396 and 5,414
+budget_mixed              5,468            5,476            5,484
+budget_crowded            5,388            5,396            5,404
+budget_types              2,554 and 2,916  2,562 and 2,924  2,570 and 2,932
+budget_pr1                5,362            5,370            5,378
+budget_pr2                5,488            5,496            5,504
+budget_pr3a, budget_pr3b  5,494 and 5,490  5,502 and 5,498  5,510 and 5,506
+budget_one_cluster        5,268            5,276            5,284
+budget_four_passes        5,548            5,556            5,564
+budget_dense_fields       2,592            2,600            2,608
+budget_reset              5,488 to 5,494   5,496 to 5,502   5,504 to 5,510
+stuck_enable              5,400 to 5,550   5,408 to 5,558   5,416 to 5,566
+stuck_enable_high         5,444 to 5,488   5,452 to 5,496   5,460 to 5,504
 ========================= ================ ================ ================
 
 The unit bench models a link as a delay of one cycle per stage on the link
-start and on every command answer, so two stages more in each direction add
+start and on every command answer, and sends each DN_RELEASE in the cycle
+after its request, as an idle port does. Two stages more in each direction add
 exactly 8 cycles to every case (4 to the link start and 4 to the
 LCH_UPDATE answer). The worst boot, the third of stuck_enable_s4 (collar
-31 of cluster 2 stuck at 0), takes 5,565 cycles and leaves 435 of the 6,000.
+31 of cluster 2 stuck at 0), takes 5,566 cycles and leaves 434 of the 6,000.
 
 At the top level the full-size testbench (32 clusters of 32 memories, every
 option) places the same 32 memories in every cluster, rotated by one place

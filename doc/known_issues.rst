@@ -88,8 +88,8 @@ Checks bounded or outside CI
   6,000 cycles (see the specification's Timing). The loader's unit bench,
   with 2,112-bit chains and 150 records in four passes, runs every budget
   case at 0, 2 and 4 link stages each way (make test). Over the cases it
-  gives 2,553 to 5,549, 2,561 to 5,557 and 2,569 to 5,565 cycles, and the
-  worst boot, a stuck enable at four stages, leaves 435 cycles. The full-size
+  gives 2,554 to 5,550, 2,562 to 5,558 and 2,570 to 5,566 cycles, and the
+  worst boot, a stuck enable at four stages, leaves 434 cycles. The full-size
   top-level bench, whose chains hold 879 data bits and whose types differ
   between clusters in every slot, gives 3,271, 3,257 and 3,319 cycles at 0,
   2 and 4 stages (make test at two stages, make boot-full at 0 and 4 on
@@ -104,7 +104,7 @@ Checks bounded or outside CI
   - Its fuse array takes a read every five cycles, while the loader behind
     the fuse controller reads every six. With +fuse_latency=5 the bench's
     array reads every six cycles. Every budget case runs that way at four
-    stages in make test (the _s4_read6 cases) and gives 2,783 to 5,793
+    stages in make test (the _s4_read6 cases) and gives 2,784 to 5,794
     cycles, 180 to 228 more than with the required array. By hand at 0 and
     2 stages the same cases gave 2,767 to 5,777 and 2,775 to 5,785.
   - Its link is a fixed delay, one cycle per stage on the link start and on
@@ -273,6 +273,15 @@ Weaknesses found by reasoning
   UP_DONE. Two refused launches before the first answer leaves would give
   one answer. The hub never sends a second launch before the first is
   answered, so only injected beats can reach this.
+- **Cluster reset at the end of the boot.** The hub sees a cluster reset
+  only when its UP_HELLO arrives. A cluster reset before its DN_RELEASE
+  reaches it, whose UP_HELLO reaches the hub after that DN_RELEASE has
+  left, counts as a restart after the boot. The cluster ignores the
+  DN_RELEASE, so its collars stay busy with empty repair registers, and
+  BOOT_CHAIN_ERR does not show it. ERR_LINK and LINK_FAULT do, so software
+  that checks them after boot reloads the chain. The window is the
+  cluster's link delay both ways plus a few cycles. boot_restart_release_edge
+  runs resets into it, and the specification's Chains and links says so.
 - **Cluster reset alone.** A cluster reset clears that cluster's repairs,
   and the hub only flags ERR_LINK. Software must reload the cluster's chain
   and release it.
@@ -368,22 +377,5 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-``dv/tests/cases/known_failures.list`` lists these tests.
-
-- **boot_restart_release_edge** (and its _s0 and _s4 entries). The loader
-  fails a cluster whose link is not ready, or whose port is acting on an
-  UP_HELLO or time-out, in any cycle from the end of the link wait up to
-  its release request. The request sets the port's DN_RELEASE pending in
-  the next cycle. If the port takes the cluster's UP_HELLO in that cycle,
-  it drops the pending DN_RELEASE, as it must for a cluster that has lost
-  its repairs, but the loader has already finished. The cluster then ends
-  the boot with neither DN_RELEASE nor its BOOT_CHAIN_ERR bit, and only
-  ERR_LINK and LINK_FAULT show the restart. No repair is lost without a
-  flag and no collar leaves its busy state, but BOOT_STATUS reports the
-  boot as clean for that cluster. The test sweeps 1, 2 and 3-cycle resets
-  of cluster 0 across the end of the boot and hits this with the UP_HELLO
-  on the hub's pins three cycles before the DN_RELEASE of a boot without
-  reset, at 0, 2 and 4 stages. The mend needs the port to tell the loader
-  whether each DN_RELEASE left before the link was lost (a change of the
-  chain port interface, the link port and the loader), and is not made in
-  this version.
+No test fails on this version, and ``dv/tests/cases/known_failures.list``
+lists none.

@@ -89,6 +89,9 @@ count comes from +stages, and a count outside 0 to 4 fails the test. The plusarg
 sets the array's answer in these cases (4 unless given, and never less). At 5 the array takes a
 read every six cycles, as the loader reads behind the fuse controller, and every case runs that
 way at four stages under its name with _s4_read6 added (stuck_enable_s4_read6).
+The bench's link port sends each DN_RELEASE in the cycle after its request, unless +release_hold
+holds it, and drops it when the link goes down first. A cluster counts as released only when its
+DN_RELEASE is sent.
 All the budget setups start from one set of defaults (the widest types, 38, 38, 37 and 37
 records, the fuse array above and the stage count), and each changes only what its case needs.
 
@@ -107,6 +110,9 @@ records, the fuse array above and the stage count), and each changes only what i
      - A hub reset at a random cycle of the boot, then the whole boot again.
    * - edges
      - A blank array, four bad passes, an overlong header, and every spare of the chip named twice.
+   * - random_hold, faults_hold, reset_hold
+     - As random_1, faults and reset, with the DN_RELEASE of cluster c held c mod 3 cycles after
+       the cycle it could leave (+release_hold=2), so the loader waits for the releases in turn.
    * - dense
      - Many records on few memories, so the fuse reads outweigh the shifts.
    * - paced

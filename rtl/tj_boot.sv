@@ -370,7 +370,7 @@ module tj_boot
             answered_q <= ~reload_q;
             state_q <= BT_CHECK;
           end else begin
-            owed_q <= release_req;
+            owed_q  <= release_req;
             state_q <= BT_SEND;
           end
         end

@@ -314,7 +314,7 @@ module tj_hub_link
     end
   end
 
-  assign sync_sent  = sync_pick;
+  assign sync_sent = sync_pick;
   assign chain.release_sent = release_pick;
   assign item_taken = item_pick;
 

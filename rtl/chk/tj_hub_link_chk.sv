@@ -32,7 +32,9 @@ module tj_hub_link_chk
     input logic                          bits_owed,
     input logic                          abort_owed,     // UP_DONE owed for a group sent DN_ABORT
     input logic                          done_answer,    // UP_DONE taken on a ready link
-    input logic                          timeout
+    input logic                          timeout,
+    input logic                          accept,         // the chain port takes a command
+    input logic                          release_sent
 );
 
   down_op_e beat_op;
@@ -171,6 +173,14 @@ module tj_hub_link_chk
   a_no_shift_while_command :
   assert property (@(posedge clk) disable iff (!rst_n) chain_shift && ready |-> chain_idle);
 
+  // RELEASE
+  // The loader counts a DN_RELEASE as delivered only in a cycle the port accepts.
+  a_release_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) release_sent |-> accept);
+  a_release_on_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_sent |=> beat_first && beat_op == DN_RELEASE);
+
   // MARK QUEUE
   a_mark_room :
   assert property (@(posedge clk) disable iff (!rst_n) mark_push |-> mark_count < 2'd2 || mark_pick);
@@ -205,5 +215,7 @@ bind tj_hub_link tj_hub_link_chk u_hub_link_chk (
     .bits_owed    (bits_owed_q != '0),
     .abort_owed   (abort_owed),
     .done_answer  (got_done),
-    .timeout      (timeout)
+    .timeout      (timeout),
+    .accept       (chain_accept_o),
+    .release_sent (chain.release_sent)
 );

@@ -50,6 +50,7 @@ module fv_chainmux
   logic [2:0] marker_ok;
   logic [2:0] out_valid;
   logic [2:0] release_sent;
+  logic [2:0] ready;
   logic [2:0] owner;
 
   for (genvar p = 0; p < 3; p++) begin : g_port
@@ -65,6 +66,7 @@ module fv_chainmux
     assign marker_ok[p] = port[p].cmd_marker_ok;
     assign out_valid[p] = port[p].out_valid;
     assign release_sent[p] = port[p].release_sent;
+    assign ready[p] = port[p].ready;
   end
 
   // LINK PORT MODEL
@@ -169,6 +171,8 @@ module fv_chainmux
       // Release requests of every owner reach the port, and its answer every owner.
       a_release :
       assert (link.release_req == |release_req && release_sent == {3{link_release_sent}});
+      // The loader sees a link the port does not accept on as lost.
+      a_boot_ready : assert (ready == {link_ready, link_ready, link_ready && link_accept});
     end
     if (rst_n && !init_q) begin
       a_answer_kept :
@@ -219,6 +223,10 @@ module fv_chainmux
   assert property (@(posedge clk) disable iff (!rst_n) link_ack || held_q[1] |-> (issued_q & owner) != '0);
   s_single_issuer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issued_q));
+  s_release :
+  assert property (@(posedge clk) link.release_req == |release_req && release_sent == {3{link_release_sent}});
+  s_boot_ready :
+  assert property (@(posedge clk) ready == {link_ready, link_ready, link_ready && link_accept});
 `endif
 
 endmodule

@@ -208,6 +208,7 @@ module tb_formal;
   logic link_out_data;
   logic link_ready;
   logic link_accept;
+  logic link_release_sent;
   logic mux_pending;
 
   fv_chainmux u_mux (
@@ -228,6 +229,7 @@ module tb_formal;
       .link_out_data (link_out_data),
       .link_ready    (link_ready),
       .link_accept   (link_accept),
+      .link_release_sent(link_release_sent),
       .pending       (mux_pending)
   );
 
@@ -246,6 +248,7 @@ module tb_formal;
       link_ack = u_mux.waiting_q && $urandom_range(0, 3) == 0;
       link_out_valid = 1'($urandom);
       link_out_data = 1'($urandom);
+      link_release_sent = link_accept && $urandom_range(0, 7) == 0;
       for (int p = 0; p < 3; p++) begin
         mux_req[p] = !mux_pending && p == (boot_sel ? 0 : fuse_sel ? 1 : 2) && $urandom_range(0, 3) == 0;
         mux_cmd[p] = link_chain_e'($urandom_range(0, 5));
@@ -390,6 +393,7 @@ module tb_formal;
     link_out_data = 1'b0;
     link_ready = 1'b1;
     link_accept = 1'b1;
+    link_release_sent = 1'b0;
     src_rst_n = 1'b0;
     dst_rst_n = 1'b0;
     src_valid = 1'b0;

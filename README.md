@@ -165,7 +165,7 @@ in each direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,341 against 5,120 cycles) | `make test` (test_time, in the `.ci/run` of 30499c7) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,500 against 16,384 cycles) | `make test` (test_time, in the `.ci/run` of 30499c7) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.7% (72,320 against 68,438 cycles) | `make test` (test_time, in the `.ci/run` of 30499c7) |
-| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,553 to 5,549, 2,561 to 5,557 and 2,569 to 5,565 cycles at 0, 2 and 4 stages, and 2,783 to 5,793 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,257 cycles at 2 stages (in the `.ci/run` of 30499c7), and 3,271 and 3,319 at 0 and 4 stages on the RTL of 00aeb65 (not repeated) | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
+| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,554 to 5,550, 2,562 to 5,558 and 2,570 to 5,566 cycles at 0, 2 and 4 stages, and 2,784 to 5,794 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,257 cycles at 2 stages (in the `.ci/run` of 30499c7), and 3,271 and 3,319 at 0 and 4 stages on the RTL of 00aeb65 (not repeated) | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,315 cycles, on the RTL of 00aeb65 (not repeated) | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: all 2,000 chips, 0 disagreements, 1,558 fuse passes programmed, decoded and rebooted with every check passing; both on the RTL of 00aeb65 (not repeated, see the known issues) | `make accept` |
