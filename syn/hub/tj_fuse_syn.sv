@@ -42,7 +42,6 @@ module tj_fuse_syn
     input  logic        [N_CLUSTERS-1:0]                  chain_cmd_refused_i,
     input  logic        [N_CLUSTERS-1:0]                  chain_cmd_marker_ok_i,
     output logic        [N_CLUSTERS-1:0]                  chain_release_req_o,
-    input  logic        [N_CLUSTERS-1:0]                  chain_release_sent_i,
     output logic        [N_CLUSTERS-1:0]                  chain_shift_o,
     output logic        [N_CLUSTERS-1:0]                  chain_shift_data_o,
     input  logic        [N_CLUSTERS-1:0]                  chain_out_valid_i,
@@ -90,7 +89,7 @@ module tj_fuse_syn
     assign chain[c].cmd_refused = chain_cmd_refused_i[c];
     assign chain[c].cmd_marker_ok = chain_cmd_marker_ok_i[c];
     assign chain_release_req_o[c] = chain[c].release_req;
-    assign chain[c].release_sent = chain_release_sent_i[c];
+    assign chain[c].release_sent = 1'b0;  // the fuse controller never requests a release
     assign chain_shift_o[c] = chain[c].shift;
     assign chain_shift_data_o[c] = chain[c].shift_data;
     assign chain[c].out_valid = chain_out_valid_i[c];
