@@ -57,6 +57,10 @@ module tb_boot_bench
   tj_fuse_rd_if fuse_rd ();
   tj_chain_port_if chain[N_CLUSTERS] ();
 
+  function automatic int release_lag(int c);
+    return c % (release_hold_max + 1);
+  endfunction
+
   assign fuse_req = fuse_rd.req;
   assign fuse_addr = fuse_rd.addr;
   assign fuse_rd.busy = fuse_busy;
@@ -82,7 +86,7 @@ module tb_boot_bench
       if (release_hold[c] != 0) release_hold[c] <= release_hold[c] - 1;
       if (rst_n && release_req[c] && link_ready[c]) begin
         release_pend[c] <= 1'b1;
-        release_hold[c] <= c % (release_hold_max + 1);
+        release_hold[c] <= release_lag(c);
       end
     end
     assign shift[c] = chain[c].shift;
@@ -191,6 +195,10 @@ module tb_boot_bench
   int first_at[N_CLUSTERS];  // cycle of the first shift of the first load, -1 none
   bit first_paced[N_CLUSTERS];  // the first OPEN was LCH_OPEN_PACED
   int release_at[N_CLUSTERS];  // cycles from reset release to DN_RELEASE, -1 none
+  bit refuse_owed[N_CLUSTERS];  // the command was taken while the link was down
+  int drop_cluster;  // cluster whose link drops near the end of the boot, -1 none
+  int drop_start;  // first cycle without a ready link, counted like since_reset
+  int drop_len;
   int since_reset;
 
   function automatic void cluster_reset(int c);
@@ -236,6 +244,7 @@ module tb_boot_bench
         cmd_wait[c]   <= 0;
         cmd_busy[c]   <= 1'b0;
         chain_open[c] = 1'b0;
+        refuse_owed[c] = 1'b0;
       end
     end else begin
       for (int c = 0; c < clusters; c++) begin
@@ -301,6 +310,7 @@ module tb_boot_bench
           end
           // The length check of LCH_OPEN shifts the chain every other cycle
           // before the answer.
+          refuse_owed[c] = !link_ready[c];
           cmd_wait[c] <= !link_ready[c] ? 1 :
               round_trip[c] + (cmd[c] == LCH_OPEN ? 2 * (int'(cmd_length[c]) + MARKER_W) + 6 : 0);
           cmd_busy[c] <= 1'b1;
@@ -308,7 +318,8 @@ module tb_boot_bench
           cmd_wait[c] <= 0;
           cmd_busy[c] <= 1'b0;
           cmd_ack[c]  <= 1'b1;
-          if (!link_ready[c]) begin
+          if (!link_ready[c] || refuse_owed[c]) begin
+            refuse_owed[c] = 1'b0;
             cmd_refused[c] <= 1'b1;
           end else if (cmd_q[c] inside {LCH_OPEN, LCH_OPEN_PACED}) begin
             chain_clear(c);
@@ -342,6 +353,22 @@ module tb_boot_bench
           cmd_wait[c] <= cmd_wait[c] - 1;
         end
 
+        // Link drop of the release window test. It acts like the hub port at
+        // an UP_HELLO and comes after the commands, so that its refusal of the
+        // command owed replaces an answer due in the same cycle.
+        if (c == drop_cluster && since_reset + 1 >= drop_start &&
+            since_reset + 1 < drop_start + drop_len) begin
+          lost[c] = 1'b1;
+          link_ready[c] <= 1'b0;
+          if (since_reset + 1 == drop_start && (cmd_wait[c] != 0 || cmd_req[c])) begin
+            refuse_owed[c] = 1'b0;
+            cmd_wait[c] <= 0;
+            cmd_busy[c] <= 1'b0;
+            cmd_ack[c] <= 1'b1;
+            cmd_refused[c] <= 1'b1;
+            cmd_marker_ok[c] <= 1'b0;
+          end
+        end
 
         if (release_req[c] && release_at[c] < 0) release_at[c] = since_reset;
         if (release_sent[c]) releases[c]++;
@@ -355,6 +382,8 @@ module tb_boot_bench
   int other_errors;
   int first_shift;
   int last_shift;
+  int done_at;  // first cycle with done high
+  int chain_error_at;  // cycle of the first ERR_CHAIN
 
   always @(posedge clk) begin
     if (rst_n && err_valid) begin
@@ -366,8 +395,12 @@ module tb_boot_bench
       since_reset <= 0;
       first_shift <= -1;
       last_shift  <= -1;
+      done_at <= -1;
+      chain_error_at <= -1;
     end else begin
       since_reset <= since_reset + 1;
+      if (done && done_at < 0) done_at <= since_reset;
+      if (err_valid && err_code == ERR_CHAIN && chain_error_at < 0) chain_error_at <= since_reset;
       if (shift != '0) begin
         if (first_shift < 0) first_shift <= since_reset;
         last_shift <= since_reset;
@@ -671,6 +704,9 @@ module tb_boot_bench
       stuck_mem[c] = -1;
       stuck_value[c] = 1'b0;
     end
+    drop_cluster = -1;
+    drop_start = 0;
+    drop_len = 0;
   endfunction
 
   function automatic void random_links();
@@ -686,6 +722,9 @@ module tb_boot_bench
       stuck_mem[c] = -1;
       stuck_value[c] = 1'b0;
     end
+    drop_cluster = -1;
+    drop_start = 0;
+    drop_len = 0;
   endfunction
 
   function automatic void random_plan(int max_records, bit strays);
@@ -1198,6 +1237,138 @@ module tb_boot_bench
                widest_offset);
   endfunction
 
+  // RELEASE WINDOW
+  // The end of a DN_RELEASE as the bench drives it: it leaves release_lag
+  // cycles after the cycle following its request, or is dropped in the first
+  // cycle of a link loss before then. -1 when it was never requested.
+  function automatic int release_end(int c);
+    int leave;
+    if (release_at[c] < 0) return -1;
+    leave = release_at[c] + 1 + release_lag(c);
+    if (c == drop_cluster && drop_start <= leave && drop_start + drop_len > release_at[c])
+      return drop_start > release_at[c] ? drop_start : release_at[c];
+    return leave;
+  endfunction
+
+  // Returns 1 when the cluster failed the boot, 0 when it was released, -1
+  // for neither.
+  function automatic int check_window(int cluster, bit expect_fail, string where);
+    bit [31:0] chain_err = status[63:32];
+    bit [31:0] want_err = expect_fail ? 32'(1) << cluster : 32'(0);
+    int last_end = -1;
+    bit failed;
+    bit released;
+    check(done && !busy, {where, ": busy or done wrong after boot"});
+    check(chain_err == want_err && status[3] == expect_fail, $sformatf(
+          "%s: BOOT_CHAIN_ERR 0x%0h, expected 0x%0h", where, chain_err, want_err));
+    check(crc_errors == 0 && other_errors == 0, {where, ": unexpected error code"});
+    check(chain_errors == int'(expect_fail), $sformatf(
+          "%s: %0d ERR_CHAIN, expected %0d", where, chain_errors, expect_fail));
+    if (expect_fail)
+      check(chain_error_at == done_at, $sformatf(
+            "%s: ERR_CHAIN in cycle %0d, done rose in cycle %0d", where, chain_error_at, done_at));
+    for (int c = 0; c < clusters; c++) begin
+      int want = c == cluster && expect_fail ? 0 : 1;
+      check(releases[c] == want, $sformatf(
+            "%s: cluster %0d released %0d times, expected %0d", where, c, releases[c], want));
+      if (release_end(c) > last_end) last_end = release_end(c);
+    end
+    check(last_end >= 0 && done_at == last_end + 1, $sformatf(
+          "%s: done rose in cycle %0d, the last DN_RELEASE left or was dropped in cycle %0d",
+          where, done_at, last_end));
+    if (cluster < 0) return -1;
+
+    failed = chain_err[cluster] && releases[cluster] == 0 && chain_errors == 1 &&
+        chain_error_at == done_at;
+    released = !chain_err[cluster] && releases[cluster] == 1;
+    check(failed || released, $sformatf(
+          "%s: cluster %0d neither failed nor released (BOOT_CHAIN_ERR 0x%0h, %0d DN_RELEASE, %0d ERR_CHAIN)",
+          where, cluster, chain_err, releases[cluster], chain_errors));
+    return failed ? 1 : released ? 0 : -1;
+  endfunction
+
+  // A healthy boot, then one cluster's link down for 1 to 3 cycles at every
+  // cycle from shortly before its release request to shortly after done, at
+  // each DN_RELEASE hold. The cluster fails when the loss starts before its
+  // DN_RELEASE has left, and is released otherwise.
+  task automatic release_window();
+    layout.random_types();
+    default_links(link_stages);
+    fuse_latency = 4;
+    fuse_stall_pct = 0;
+    reset_at = -1;
+    plans.delete();
+    overlong = 1'b0;
+    for (int p = 0; p < 2; p++) plan_pass($urandom_range(4, 12), 1'b0, 1'b0, 1'b1);
+    build_expectation();
+
+    for (int hold = 0; hold <= 2; hold++) begin
+      int request_at[N_CLUSTERS];
+      int done_ref;
+      int shift_ref;
+      release_hold_max = hold;
+
+      // reference boot
+      drop_cluster = -1;
+      run_boot();
+      check_boot('0);
+      void'(check_window(-1, 1'b0, $sformatf("hold %0d, boot without loss", hold)));
+      for (int c = 0; c < clusters; c++) request_at[c] = release_at[c];
+      done_ref  = done_at;
+      shift_ref = first_shift;
+
+      for (int cluster = 0; cluster < clusters; cluster++) begin
+        int leave = request_at[cluster] + 1 + release_lag(cluster);
+        int outcomes[2] = '{0, 0};
+        int wrong_boots = 0;
+        string wrong = "";
+        string wrong_outcome = "";
+        check(request_at[cluster] >= 0 && request_at[cluster] - 4 > shift_ref, $sformatf(
+              "hold %0d: cluster %0d release request in cycle %0d, first shift in cycle %0d",
+              hold, cluster, request_at[cluster], shift_ref));
+
+        for (int start = request_at[cluster] - 4; start <= done_ref + 3; start++) begin
+          for (int length = 1; length <= 3; length++) begin
+            int errors_before = errors;
+            int outcome;
+            bit expect_fail = start <= leave;
+            string where = $sformatf(
+                "hold %0d, cluster %0d down in cycles %0d to %0d, request in %0d",
+                hold, cluster, start, start + length - 1, request_at[cluster]);
+            drop_cluster = cluster;
+            drop_start = start;
+            drop_len = length;
+            run_boot();
+            while (since_reset < start + length + 2) @(negedge clk);
+            outcome = check_window(cluster, expect_fail, where);
+            if (outcome >= 0) outcomes[outcome]++;
+            if (errors != errors_before) begin
+              wrong_boots++;
+              wrong = {wrong, $sformatf(" %0d/%0d", start - request_at[cluster], length)};
+            end
+            if (outcome != int'(expect_fail))
+              wrong_outcome = {wrong_outcome, $sformatf(" %0d/%0d %0s", start - request_at[cluster],
+                                length, outcome > 0 ? "failed" : outcome == 0 ? "released" : "neither")};
+          end
+        end
+        check(outcomes[0] != 0 && outcomes[1] != 0, $sformatf(
+              "hold %0d, cluster %0d: %0d boots failed the cluster and %0d released it",
+              hold, cluster, outcomes[1], outcomes[0]));
+
+        $display("%s release_window: hold %0d, cluster %0d held %0d, request in cycle %0d, done in %0d without loss, %0d boots failed it, %0d released it",
+                 LABEL, hold, cluster, release_lag(cluster), request_at[cluster], done_ref,
+                 outcomes[1], outcomes[0]);
+        if (wrong_boots != 0)
+          $display("%s release_window: hold %0d, cluster %0d, %0d boots wrong, loss start after the request/length:%s",
+                   LABEL, hold, cluster, wrong_boots, wrong);
+        if (wrong_outcome != "")
+          $display("%s release_window: hold %0d, cluster %0d, outcome wrong, loss start after the request/length seen:%s",
+                   LABEL, hold, cluster, wrong_outcome);
+      end
+    end
+    drop_cluster = -1;
+  endtask
+
   initial begin
     string name;
     int cases;
@@ -1371,6 +1542,8 @@ module tb_boot_bench
         end
       end
     end
+
+    if (name == "release_window" && LABEL == "small") release_window();
 
     if (name == "paced" && runs != 0 && LABEL == "full") begin
       check(reloads != 0, "no paced load had to be repeated, so the second load went untried");
