@@ -550,6 +550,21 @@ and DN_RELEASE).
        arrive in the same cycle when the link is lost in the loader's last busy cycle. LINK_FAULT
        must show cluster 0, cluster 1 must be released with the model's merge, and cluster 0
        must be busy with empty repair ports.
+   * - boot_restart_release_held
+     - small_full
+     - A cluster reset alone while the boot's DN_RELEASE waits behind a DN_RESULT, at 0, 2 and 4
+       stages. A RESULT read of cluster 0 is the only request that software can send to a cluster
+       during a boot, so it is placed at each of five cycles around the DN_RELEASE of a reference
+       boot, and the placement that delays that DN_RELEASE is kept. Each such boot must release
+       both clusters with the model's merge, answer the read with zero and raise repair_done as
+       long after the last DN_RELEASE as in the reference. Cluster 0 is then reset for one cycle,
+       with its UP_HELLO on the hub's pins swept from 6 cycles before to 2 after the reference
+       release, and each offset must end with DN_RELEASE and a clear BOOT_CHAIN_ERR bit, or with
+       its bit set and no DN_RELEASE. Every DN_RELEASE of the sweep must have waited, no offset may
+       fail after an earlier one was released, and both outcomes must occur. The read must return
+       zero, with PSLVERR exactly when no UP_RESULT came before the UP_HELLO. The last failed
+       offset is run again without the read and must be released, which shows that its UP_HELLO
+       was taken while the release waited. The other checks are those of boot_restart_release_edge.
    * - fuse_accumulate, fuse_overflow, fuse_refused_bit, fuse_refused_header
      - small_full
      - Later passes add repairs, overflow and a fifth pass refused before any bit, refused record

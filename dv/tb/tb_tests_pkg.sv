@@ -34,6 +34,7 @@ package tb_tests_pkg;
 `include "tb_tests_pause.svh"
 `include "tb_tests_link_lost.svh"
 `include "tb_tests_boot_restart.svh"
+`include "tb_tests_boot_held.svh"
 `include "tb_tests_payload.svh"
 `include "tb_tests_launch_keys.svh"
 
@@ -70,6 +71,8 @@ package tb_tests_pkg;
       test = create_link_lost_test(name);
       if (test != null) return test;
       test = create_boot_restart_test(name);
+      if (test != null) return test;
+      test = create_boot_held_test(name);
       if (test != null) return test;
       test = create_payload_test(name);
       if (test != null) return test;
