@@ -624,6 +624,12 @@ order. Program messages, DN_CLEAR, DN_MARK, DN_ABORT and DN_RELEASE have no
 answer of their own, but once DN_ABORT is sent the hub times the aborted
 group's UP_DONE (see `Link start and resets`_).
 
+Each cluster's link port sends one message in every cycle it can start one.
+When several are due it sends them in this order: DN_SYNC, DN_ABORT,
+DN_CLEAR, DN_MARK, DN_RESULT, DN_CHAIN, DN_RELEASE, DN_LAUNCH, then the
+program copy. While the link is not ready it sends nothing but DN_SYNC, and
+in the cycle it acts on an UP_HELLO or a time-out it starts no message.
+
 A chain command of the loader, the fuse controller or the APB chain
 controller is handed to the cluster's link port only in a cycle in which
 that link is ready and the port is not acting on an UP_HELLO or the answer

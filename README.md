@@ -276,8 +276,8 @@ top-wiring-min and top-wiring-full pass on this version.
 | tj_sched_cmp | as built | BC | 5,869 | 639 | 41% | +1,476 | +43.4 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | WC | 7,989 | 922 | 42% | +937 | +45.0 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,989 | 922 | 42% | +1,518 | +41.7 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
-| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,883 | 230 | 43% | +1,219 | +63.4 | 0 | fd53026 | `make pnr` (pnr-hub_chain) |
-| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,883 | 230 | 43% | +1,367 | +51.4 | 0 | fd53026 | `make pnr` (pnr-hub_chain) |
+| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,882 | 230 | 43% | +1,215 | +60.7 | 0 | c338020 | `make pnr` (pnr-hub_chain) |
+| tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,882 | 230 | 43% | +1,365 | +52.9 | 0 | c338020 | `make pnr` (pnr-hub_chain) |
 | tj_hub_link | as built | WC | 6,520 | 735 | 31% | +1,262 | +28.3 | 0 | d0bb004 | `make pnr` (pnr-hub_link) |
 | tj_hub_link | as built | BC | 6,520 | 735 | 31% | +1,672 | +43.8 | 0 | d0bb004 | `make pnr` (pnr-hub_link) |
 | tj_fuse | 2 clusters of 4 memories | WC | 8,077 | 1,035 | 41% | +1,249 | +47.1 | 0 | dac458b | `make pnr` (pnr-fuse) |
