@@ -278,10 +278,10 @@ top-wiring-min and top-wiring-full pass on this version.
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,989 | 922 | 42% | +1,518 | +41.7 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
 | tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,882 | 230 | 43% | +1,215 | +60.7 | 0 | c338020 | `make pnr` (pnr-hub_chain) |
 | tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,882 | 230 | 43% | +1,365 | +52.9 | 0 | c338020 | `make pnr` (pnr-hub_chain) |
-| tj_hub_link | as built | WC | 6,520 | 735 | 31% | +1,262 | +28.3 | 0 | d0bb004 | `make pnr` (pnr-hub_link) |
-| tj_hub_link | as built | BC | 6,520 | 735 | 31% | +1,672 | +43.8 | 0 | d0bb004 | `make pnr` (pnr-hub_link) |
-| tj_fuse | 2 clusters of 4 memories | WC | 8,077 | 1,035 | 41% | +1,249 | +47.1 | 0 | dac458b | `make pnr` (pnr-fuse) |
-| tj_fuse | 2 clusters of 4 memories | BC | 8,077 | 1,035 | 41% | +1,376 | +43.6 | 0 | dac458b | `make pnr` (pnr-fuse) |
+| tj_hub_link | as built | WC | 6,553 | 737 | 30% | +1,246 | +27.3 | 0 | c338020 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | BC | 6,553 | 737 | 30% | +1,683 | +45.6 | 0 | c338020 | `make pnr` (pnr-hub_link) |
+| tj_fuse | 2 clusters of 4 memories | WC | 8,077 | 1,035 | 41% | +1,249 | +47.1 | 0 | cd35803 | `make pnr` (pnr-fuse) |
+| tj_fuse | 2 clusters of 4 memories | BC | 8,077 | 1,035 | 41% | +1,376 | +43.6 | 0 | cd35803 | `make pnr` (pnr-fuse) |
 | tj_boot | 2 clusters of 4 memories | WC | 26,712 | 3,380 | 40% | +368 | +57.9 | 0 | 2f34de6 | `make pnr` (pnr-boot) |
 | tj_boot | 2 clusters of 4 memories | BC | 26,712 | 3,380 | 40% | +1,330 | +48.3 | 0 | 2f34de6 | `make pnr` (pnr-boot) |
 | tj_sched_time | as built | WC | 12,878 | 1,492 | 22% | +612 | +41.4 | 0 | a8043be | `make pnr` (pnr-sched_time) |
