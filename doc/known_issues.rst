@@ -183,10 +183,7 @@ Checks bounded or outside CI
   synthesis, where the hold repair could not place its buffers, and it has
   left make pnr. The README's layout table names the commit each block was
   laid out on, and make pnr-same shows the others have the same generic
-  netlist on this version. tj_boot and tj_sched are the exception: their
-  logic changed in this version, and their layouts on it had not finished
-  when this list was written, so their rows still name the layouts of
-  2f34de6 and fcda8ca. make pnr has not been run as one command on this
+  netlist on this version. make pnr has not been run as one command on this
   version, because it lays out all 20 blocks again. The full-size figures of tj_cluster, tj_top and
   tj_sched come from make synth only, on earlier RTL (see the README).
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
@@ -197,10 +194,6 @@ Checks bounded or outside CI
 Targets missed
 --------------
 
-- **Layout of tj_boot and tj_sched on this version.** Both were started
-  on this version's logic and were still in detailed routing when this
-  list was written (see Layout coverage). Their last finished layouts,
-  2f34de6 and fcda8ca, met every target.
 - **CI time not measured on this version.** CI took 20 min 36 s on eight
   cores and 71 min 24 s on two on 27e6f62 (see the README), 18 min 36 s
   inside the 90-minute limit. This version adds 19 results to CI. In the

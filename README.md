@@ -181,7 +181,7 @@ in each direction.
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on ef45d02, whose RTL is this version's | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine (the model is unchanged in this version) | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of 30499c7) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one but tj_boot and tj_sched with the logic of this version (tj_hub_chain, tj_hub_link, tj_sched_scan and tj_tap laid out on it or on a commit that `make pnr-same` shows to have it, the other 14 shown by `make pnr-same` to have it). tj_boot and tj_sched were being laid out again on this version's logic when these figures were written, so their rows name the older commits 2f34de6 and fcda8ca (see the known issues) | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of this version: tj_boot, tj_fuse, tj_hub_chain, tj_hub_link and tj_sched laid out on it or on a commit that `make pnr-same` shows to have it, the other 15 shown by `make pnr-same` to have it | `make pnr` |
 | CI time on eight cores | about 30 minutes | 20 min 36 s for a clean clone of 27e6f62 on an otherwise idle machine, empty HOME, cold compiler cache, 459 passed and 0 failed (not repeated on this version) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | 71 min 24 s for the same clean clone pinned to two cores with taskset on an otherwise idle machine, 459 passed and 0 failed, 18 min 36 s inside the limit (not repeated on this version, see the known issues) | `.ci/run` |
 | CI of this version | every check passes | 475 passed and 3 failed, the 3 being the listed known failures, in 56 min 13 s for a clean clone of 30499c7 on eight cores shared with two layouts and the netlist checks, so not a figure of CI time | `.ci/run` |
@@ -237,14 +237,12 @@ flow's reports. A block must stay under 40,000 cells, so:
 
 Cells are the standard cells after routing, tap cells and buffers
 included. The commit column names a commit whose RTL, shell and layout
-settings the block was laid out from. For the 18 blocks other than
-tj_boot and tj_sched, `make pnr-same-<block> OLD=<commit>` synthesized the
-block at that commit and on the RTL of this version to generic gates, with
-the slang options that `syn/block/config.mk` gives the flow, and the two
-netlists were the same text. For 14 of them the second tree was d0bb004,
-whose RTL differs from this version's only in three files that none of
-those blocks reads (`tj_hub_chain_mux`, `tj_sched`, `tj_sched_pending`).
-top-wiring-min and top-wiring-full pass on this version.
+settings the block was laid out from. For every block whose row names an
+older commit than this version, `make pnr-same-<block> OLD=<commit>`
+synthesized the block at that commit and on the RTL of this version to
+generic gates, with the slang options that `syn/block/config.mk` gives the
+flow, and the two netlists were the same text. top-wiring-min and
+top-wiring-full pass on this version.
 
 | Block | Size | Corner | Cells | Area (um^2) | Utilization | Setup WNS (ps) | Hold WNS (ps) | Router DRC | Commit | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -270,8 +268,8 @@ top-wiring-min and top-wiring-full pass on this version.
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 3512083 | `make pnr` (pnr-diag) |
 | tj_tap | 2 clusters | WC | 4,980 | 737 | 43% | +1,465 | +30.4 | 0 | f996214 | `make pnr` (pnr-tap) |
 | tj_tap | 2 clusters | BC | 4,980 | 737 | 43% | +1,742 | +25.7 | 0 | f996214 | `make pnr` (pnr-tap) |
-| tj_sched | 2 clusters of 4 memories, flat | WC | 36,098 | 4,440 | 41% | +535 | +62.8 | 0 | fcda8ca | `make pnr` (pnr-sched) |
-| tj_sched | 2 clusters of 4 memories, flat | BC | 36,098 | 4,440 | 41% | +1,372 | +39.4 | 0 | fcda8ca | `make pnr` (pnr-sched) |
+| tj_sched | 2 clusters of 4 memories, flat | WC | 38,171 | 4,622 | 41% | +555 | +55.8 | 0 | 1a2df05 | `make pnr` (pnr-sched) |
+| tj_sched | 2 clusters of 4 memories, flat | BC | 38,171 | 4,622 | 41% | +1,374 | +39.7 | 0 | 1a2df05 | `make pnr` (pnr-sched) |
 | tj_sched_cmp | as built | WC | 5,869 | 639 | 41% | +816 | +27.7 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_cmp | as built | BC | 5,869 | 639 | 41% | +1,476 | +43.4 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | WC | 7,989 | 922 | 42% | +937 | +45.0 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
@@ -282,8 +280,8 @@ top-wiring-min and top-wiring-full pass on this version.
 | tj_hub_link | as built | BC | 6,553 | 737 | 30% | +1,683 | +45.6 | 0 | c338020 | `make pnr` (pnr-hub_link) |
 | tj_fuse | 2 clusters of 4 memories | WC | 8,077 | 1,035 | 41% | +1,249 | +47.1 | 0 | cd35803 | `make pnr` (pnr-fuse) |
 | tj_fuse | 2 clusters of 4 memories | BC | 8,077 | 1,035 | 41% | +1,376 | +43.6 | 0 | cd35803 | `make pnr` (pnr-fuse) |
-| tj_boot | 2 clusters of 4 memories | WC | 26,712 | 3,380 | 40% | +368 | +57.9 | 0 | 2f34de6 | `make pnr` (pnr-boot) |
-| tj_boot | 2 clusters of 4 memories | BC | 26,712 | 3,380 | 40% | +1,330 | +48.3 | 0 | 2f34de6 | `make pnr` (pnr-boot) |
+| tj_boot | 2 clusters of 4 memories | WC | 27,218 | 3,422 | 40% | +527 | +55.3 | 0 | c338020 | `make pnr` (pnr-boot) |
+| tj_boot | 2 clusters of 4 memories | BC | 27,218 | 3,422 | 40% | +1,337 | +43.8 | 0 | c338020 | `make pnr` (pnr-boot) |
 | tj_sched_time | as built | WC | 12,878 | 1,492 | 22% | +612 | +41.4 | 0 | a8043be | `make pnr` (pnr-sched_time) |
 | tj_sched_time | as built | BC | 12,878 | 1,492 | 22% | +1,424 | +52.6 | 0 | a8043be | `make pnr` (pnr-sched_time) |
 | tj_regs | 2 clusters of 4 memories | WC | 19,931 | 2,329 | 22% | +507 | +59.5 | 0 | 2f34de6 | `make pnr` (pnr-regs) |
