@@ -110,6 +110,14 @@ records, the fuse array above and the stage count), and each changes only what i
      - A hub reset at a random cycle of the boot, then the whole boot again.
    * - edges
      - A blank array, four bad passes, an overlong header, and every spare of the chip named twice.
+   * - release_window
+     - Three clusters, two passes in key order. At DN_RELEASE holds of 0, 1 and 2 cycles, one
+       cluster's link is lost for 1 to 3 cycles at every cycle from four before its release
+       request to three after done, each from a fresh reset. The cluster must fail (its
+       BOOT_CHAIN_ERR bit, no DN_RELEASE, one ERR_CHAIN as done rises) when the loss starts no
+       later than the cycle its DN_RELEASE would leave, and be released once otherwise. The other
+       clusters are released once, and done rises in the cycle after the last DN_RELEASE left or
+       was dropped. Entries at 0, 2 and 4 stages.
    * - random_hold, faults_hold, reset_hold
      - As random_1, faults and reset, with the DN_RELEASE of cluster c held c mod 3 cycles after
        the cycle it could leave (+release_hold=2), so the loader waits for the releases in turn.
