@@ -91,7 +91,7 @@ Checks bounded or outside CI
   gives 2,554 to 5,550, 2,562 to 5,558 and 2,570 to 5,566 cycles, and the
   worst boot, a stuck enable at four stages, leaves 434 cycles. The full-size
   top-level bench, whose chains hold 879 data bits and whose types differ
-  between clusters in every slot, gives 3,271, 3,257 and 3,319 cycles at 0,
+  between clusters in every slot, gives 3,271, 3,258 and 3,319 cycles at 0,
   2 and 4 stages (make test at two stages, make boot-full at 0 and 4 on
   the RTL of 00aeb65), and every reboot of boot_reset came within 3,315
   cycles. Every repair port, and the chain
@@ -158,7 +158,7 @@ Checks bounded or outside CI
   chip has these.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
-  Both passed on ef45d02, whose RTL is this version's. Yosys turns the
+  Both passed on 4077a14, whose RTL is this version's. Yosys turns the
   loader's type map lookups into constant ROMs of up to 2,048 x 4 bits, so
   ``syn/block/config.mk`` raises the flow's RAM size limit to 8,192 bits.
   What the checks leave out:
@@ -196,14 +196,14 @@ Targets missed
 
 - **CI time not measured on this version.** CI took 20 min 36 s on eight
   cores and 71 min 24 s on two on 27e6f62 (see the README), 18 min 36 s
-  inside the 90-minute limit. This version adds 19 results to CI. In the
-  ``.ci/run`` of 30499c7, on eight cores shared with two layouts, they took
-  about 1,030 s of test time, 711 s of it the five launch_keys entries.
-  Spread over two cores on an idle machine that is some five to nine
-  minutes more, which leaves less than the 15 minutes of margin we keep for
-  later tests. The two-core run has not been repeated. Most of the
-  two-core time is the bench builds (the full-size bench alone takes about
-  15 minutes) and the top-level tests.
+  inside the 90-minute limit. Since then CI has grown by 28 results. The
+  ``.ci/run`` of 812e764, on eight cores shared with make netlist-test,
+  took 43 min 16 s. The two-core run has not been repeated. Our estimate
+  for it, from the test time the new results added, is about 80 minutes,
+  inside the 90 but below the 15 minutes of margin we keep for later
+  tests. Most of the two-core time is
+  the bench builds (the full-size bench alone takes about 15 minutes) and
+  the top-level tests.
 
 Weaknesses found by reasoning
 -----------------------------
