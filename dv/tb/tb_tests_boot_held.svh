@@ -185,7 +185,6 @@ class test_boot_restart_release_held extends tb_boot_restart_test;
     bit ok;
     bit answered_read;
     bit [31:0] chain_errors;
-    bit [31:0] word;
     longint unsigned cycles[$];
     longint unsigned other[$];
     longint unsigned sent[$];
@@ -193,8 +192,6 @@ class test_boot_restart_release_held extends tb_boot_restart_test;
     longint unsigned start_at;
     longint unsigned end_at;
     longint unsigned hello;
-    longint unsigned answer;
-    repair_state_t loaded[int] = merged;
     int losses;
     string when = $sformatf("UP_HELLO due at %0d with the read", offset);
 
@@ -265,20 +262,7 @@ class test_boot_restart_release_held extends tb_boot_restart_test;
                           read_error, !answered_read));
     end
 
-    // The loss records ERR_LINK, and a failed boot records ERR_CHAIN as it ends. When the link is
-    // lost in the loader's last busy cycle the two can arrive together, and then ERR_CHAIN is kept.
-    env.check(hello != 0 && hello > end_at, $sformatf("%s: no UP_HELLO from cluster 0 after its reset", when));
-    env.apb.read(REG_ERROR, word);
-    if (chain_errors == 32'h1 && word[3:0] == ERR_CHAIN) check_status(chain_errors, ERR_CHAIN, when);
-    else check_status(chain_errors & 32'h1, ERR_LINK, when);
-    env.apb.read(REG_LINK_FAULT, word);
-    env.check(word == 32'h1, $sformatf("%s: LINK_FAULT 0x%08h, expected 0x00000001", when, word));
-    env.check(other.size() == 1, $sformatf("%s: %0d DN_RELEASE to cluster 1", when, other.size()));
-    check_commands(1, "LCH_OPEN_PACED LCH_UPDATE", when);
-    check_busy(0, 1, when);
-    check_busy(1, 0, when);
-    for (int m = 0; m < N_MEMS; m++) loaded[tb_env::number(0, m)] = '0;
-    check_registers(loaded, when);
+    check_restart_end(chain_errors, hello, end_at, other.size(), when);
   endtask
 
   // Both outcomes, with a single change from failed to released.
@@ -355,13 +339,6 @@ class test_boot_restart_release_held extends tb_boot_restart_test;
       env.fail($sformatf("%s: RESULT[0][0] read placed at %0d, %0d cycles after its target", when,
                          read_setup - release_cycle, read_setup - read_target));
   endtask
-
-  function void hub_opcodes(int cluster, down_op_e op, longint unsigned from, ref longint unsigned cycles[$]);
-    tb_link_pkg::tb_message_t seen[$];
-    cycles.delete();
-    tb_link_pkg::messages(tb_link_pkg::hub_log[cluster], seen);
-    foreach (seen[k]) if (seen[k].op == int'(op) && seen[k].cycle >= from) cycles.push_back(seen[k].cycle);
-  endfunction
 endclass
 
 function automatic tb_test create_boot_held_test(string name);

@@ -156,11 +156,15 @@ class tb_boot_restart_test extends tb_fuse_test;
     return 0;
   endfunction
 
-  function void hub_releases(int cluster, longint unsigned from, ref longint unsigned cycles[$]);
+  function void hub_opcodes(int cluster, down_op_e op, longint unsigned from, ref longint unsigned cycles[$]);
     tb_link_pkg::tb_message_t seen[$];
     cycles.delete();
     tb_link_pkg::messages(tb_link_pkg::hub_log[cluster], seen);
-    foreach (seen[k]) if (seen[k].op == int'(DN_RELEASE) && seen[k].cycle >= from) cycles.push_back(seen[k].cycle);
+    foreach (seen[k]) if (seen[k].op == int'(op) && seen[k].cycle >= from) cycles.push_back(seen[k].cycle);
+  endfunction
+
+  function void hub_releases(int cluster, longint unsigned from, ref longint unsigned cycles[$]);
+    hub_opcodes(cluster, DN_RELEASE, from, cycles);
   endfunction
 
   // First answer to a command of a kind at the hub's input, 0 when none came.
@@ -235,6 +239,27 @@ class tb_boot_restart_test extends tb_fuse_test;
       check_busy(c, 1, when);
     end
     check_registers(none, when);
+  endtask
+
+  // End of a boot in which cluster 0 alone was reset near its end. The loss records ERR_LINK, and
+  // a failed boot records ERR_CHAIN as it ends. When the link is lost in the loader's last busy
+  // cycle the two can arrive together, and then ERR_CHAIN is kept.
+  task check_restart_end(bit [31:0] chain_errors, longint unsigned hello, longint unsigned end_at, int releases_1,
+                         string when);
+    bit [31:0] word;
+    repair_state_t loaded[int] = merged;
+    env.check(hello != 0 && hello > end_at, $sformatf("%s: no UP_HELLO from cluster 0 after its reset", when));
+    env.apb.read(REG_ERROR, word);
+    if (chain_errors == 32'h1 && word[3:0] == ERR_CHAIN) check_status(chain_errors, ERR_CHAIN, when);
+    else check_status(chain_errors & 32'h1, ERR_LINK, when);
+    env.apb.read(REG_LINK_FAULT, word);
+    env.check(word == 32'h1, $sformatf("%s: LINK_FAULT 0x%08h, expected 0x00000001", when, word));
+    env.check(releases_1 == 1, $sformatf("%s: %0d DN_RELEASE to cluster 1", when, releases_1));
+    check_commands(1, "LCH_OPEN_PACED LCH_UPDATE", when);
+    check_busy(0, 1, when);
+    check_busy(1, 0, when);
+    for (int m = 0; m < N_MEMS; m++) loaded[tb_env::number(0, m)] = '0;
+    check_registers(loaded, when);
   endtask
 
   // Software loads every chain with the merge over APB and writes RELEASE.
@@ -597,7 +622,6 @@ class test_boot_restart_release_edge extends tb_boot_restart_test;
   virtual task trial(int offset);
     bit ok;
     bit [31:0] chain_errors;
-    bit [31:0] word;
     up_chain_t reply;
     longint unsigned cycles[$];
     longint unsigned other[$];
@@ -605,7 +629,6 @@ class test_boot_restart_release_edge extends tb_boot_restart_test;
     longint unsigned end_at;
     longint unsigned hello;
     longint unsigned answered;
-    repair_state_t loaded[int] = merged;
     int losses;
     string when = $sformatf("%0d-cycle reset ending at %0d", reset_cycles, offset);
 
@@ -642,20 +665,7 @@ class test_boot_restart_release_edge extends tb_boot_restart_test;
     end
     $display("[%0d] %s: cluster 0 %s", cycle, when, outcome[reset_cycles][offset]);
 
-    // The loss records ERR_LINK, and a failed boot records ERR_CHAIN as it ends. When the link is
-    // lost in the loader's last busy cycle the two can arrive together, and then ERR_CHAIN is kept.
-    env.check(hello != 0 && hello > end_at, $sformatf("%s: no UP_HELLO from cluster 0 after its reset", when));
-    env.apb.read(REG_ERROR, word);
-    if (chain_errors == 32'h1 && word[3:0] == ERR_CHAIN) check_status(chain_errors, ERR_CHAIN, when);
-    else check_status(chain_errors & 32'h1, ERR_LINK, when);
-    env.apb.read(REG_LINK_FAULT, word);
-    env.check(word == 32'h1, $sformatf("%s: LINK_FAULT 0x%08h, expected 0x00000001", when, word));
-    env.check(other.size() == 1, $sformatf("%s: %0d DN_RELEASE to cluster 1", when, other.size()));
-    check_commands(1, "LCH_OPEN_PACED LCH_UPDATE", when);
-    check_busy(0, 1, when);
-    check_busy(1, 0, when);
-    for (int m = 0; m < N_MEMS; m++) loaded[tb_env::number(0, m)] = '0;
-    check_registers(loaded, when);
+    check_restart_end(chain_errors, hello, end_at, other.size(), when);
   endtask
 endclass
 
