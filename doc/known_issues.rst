@@ -194,16 +194,21 @@ Checks bounded or outside CI
 Targets missed
 --------------
 
-- **CI time not measured on this version.** CI took 20 min 36 s on eight
-  cores and 71 min 24 s on two on 27e6f62 (see the README), 18 min 36 s
-  inside the 90-minute limit. Since then CI has grown by 28 results. The
-  ``.ci/run`` of 812e764, on eight cores shared with make netlist-test,
-  took 43 min 16 s. The two-core run has not been repeated. Our estimate
-  for it, from the test time the new results added, is about 80 minutes,
-  inside the 90 but below the 15 minutes of margin we keep for later
-  tests. Most of the two-core time is
-  the bench builds (the full-size bench alone takes about 15 minutes) and
-  the top-level tests.
+- **CI time on eight cores.** The ``.ci/run`` of f7efd09 took 37 min 32 s
+  on an otherwise idle machine with a cold compiler cache, against the
+  aim of about 30 minutes (20 min 36 s for 459 results on 27e6f62). The
+  16 bench builds take 4,547 s between them and the tests 8,498 s, the
+  longest the full-size boot_accept_s2 (207 s), the two pause_max_short
+  entries and the five launch_keys entries.
+- **CI time on two cores.** A ``.ci/run`` of f7efd09 pinned to two cores
+  with taskset on an otherwise idle machine had, after 83 minutes, built
+  all 16 benches (the full-size bench alone in 1,967 s) and run lint,
+  elaboration and the 19 formal tasks (all 19 PASS in its formal log),
+  but had hardly begun the tests,
+  which take 8,498 s of test time on eight cores. It was stopped there. By
+  these figures CI on two cores takes well over the 90 minutes allowed
+  (71 min 24 s on 27e6f62). This is the first two-core run on this
+  version.
 
 Weaknesses found by reasoning
 -----------------------------
