@@ -6,7 +6,7 @@ work=$(mkdir -p "${1:-$here/../../build/syn/bira}" && cd "${1:-$here/../../build
 export TMPDIR=/tmp
 
 # synthesis with the stock flow, then OpenSTA on the WC libraries
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" NUM_CORES="$(nproc)" synth
+MAKEFLAGS= MFLAGS= make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" NUM_CORES="$(nproc)" synth
 
 # The ASAP7 SIMPLE library raises warning 1212 on every output-port timing group, so it is filtered
 # out of the report.

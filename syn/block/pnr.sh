@@ -10,9 +10,11 @@ work=$(mkdir -p "$4" && cd "$4" && pwd)
 export TMPDIR=/tmp TJ_BLOCK=$block TJ_FILES=$files TJ_PARAMS=$params
 
 # the stock flow from synthesis to the final reports and the abstract, with its log kept beside the results
+# The flow's make runs serially even under make -j, because it writes some SDC files as side effects
+# of other steps and a parallel make looks for them before they exist.
 start=$(date +%s)
 commit=$(git -C "$here" describe --always --dirty)
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
+MAKEFLAGS= MFLAGS= make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" \
   NUM_CORES="${NUM_CORES:-4}" finish generate_abstract > "$work/flow.log" 2>&1 || {
   tail -n 30 "$work/flow.log"
   echo "pnr $block: flow failed, see $work/flow.log"

@@ -10,7 +10,7 @@ work=$(mkdir -p "$4" && cd "$4" && pwd)
 export TMPDIR=/tmp TJ_BLOCK=$block TJ_FILES=$files TJ_PARAMS=$params
 
 # synthesis with the stock flow, then OpenSTA at the slow corner before placement
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-$(nproc)}" synth
+MAKEFLAGS= MFLAGS= make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-$(nproc)}" synth
 
 netlist="$work/results/asap7/$block/base/1_2_yosys.v"
 # the whole block's count: the first row of the hierarchy table, or the

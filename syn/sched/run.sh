@@ -6,7 +6,7 @@ work=$(mkdir -p "${1:-$here/../../build/syn/sched}" && cd "${1:-$here/../../buil
 export TMPDIR=/tmp
 
 # synthesis with the stock flow, then OpenSTA on the WC libraries
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-$(nproc)}" synth
+MAKEFLAGS= MFLAGS= make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$here/config.mk" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-$(nproc)}" synth
 
 awk '/^ +[0-9]+ +[0-9.E+]+ +cells$/ { cells = $1; area = $2 } END { print "cells " cells " area " area }' \
   "$work/reports/asap7/tj_sched/base/synth_stat.txt" | tee "$work/summary.txt"
