@@ -140,7 +140,12 @@ def compile_bench(build, name, files, top, extra, threads, coverage=False, timeo
         if (mdir / "pre.args").exists():
             cmd += ["-f", str(mdir / "pre.args")]
     code, secs = run(cmd, mdir / "compile.log", timeout, env=env)
-    return name, code == 0 and (mdir / "sim").exists(), secs + pre_secs
+    ok = code == 0 and (mdir / "sim").exists()
+    # Objects are dropped once the simulator is linked, because the compiler cache keeps them for
+    # the next build and a run of every bench and mutant otherwise takes over 15 GB.
+    for item in [*mdir.glob("*.o"), *mdir.glob("*.a")] if ok else []:
+        item.unlink()
+    return name, ok, secs + pre_secs
 
 
 def run_test(build, bench, test, timeout=TEST_TIMEOUT, coverage=False):

@@ -88,15 +88,38 @@ def run_row(jobs, row, build, coverage=False):
     took = f"copy {copied - start:.0f} s, build and test {time.time() - copied:.0f} s\n"
     (work / "run.log").write_text(proc.stdout + proc.stderr + took)
     bench, test = row["test"].split("/", 1)
-    if "compile " + bench + ": FAILED" in proc.stdout:
-        return row, "does not build"
-    log = work / "build" / bench / f"{test}.log"
+    outcome = outcome_of(proc.stdout, work / "build" / bench, bench, test)
+    tidy(work, row["file"])
+    return row, outcome
+
+
+def outcome_of(stdout, bench_dir, bench, test):
+    if "compile " + bench + ": FAILED" in stdout:
+        return "does not build"
+    log = bench_dir / f"{test}.log"
     if not log.exists():
-        return row, "not run"
+        return "not run"
     if "TIMEOUT after" in log.read_text(errors="replace"):
-        return row, "timed out"
-    killed = any(line.startswith("FAIL") for line in proc.stdout.splitlines())
-    return row, "killed" if killed else "survived"
+        return "timed out"
+    killed = any(line.startswith("FAIL") for line in stdout.splitlines())
+    return "killed" if killed else "survived"
+
+
+def tidy(work, mutated):
+    """Keep the logs and the mutated file of a row, and drop its source copy and build."""
+    keep = work / "kept"
+    keep.mkdir(exist_ok=True)
+    if (work / mutated).exists():
+        shutil.copy(work / mutated, keep / Path(mutated).name)
+    for log in (work / "build").rglob("*.log"):
+        target = keep / "_".join(log.relative_to(work / "build").parts)
+        shutil.copy(log, target)
+    for item in ("rtl", "dv", "Makefile", "build"):
+        path = work / item
+        if path.is_dir():
+            shutil.rmtree(path)
+        elif path.exists():
+            path.unlink()
 
 
 def load_rows():
