@@ -375,5 +375,17 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-No test fails on this version, and ``dv/tests/cases/known_failures.list``
-lists none.
+``dv/tests/cases/known_failures.list`` lists the entries below.
+
+- **ABORT and RELEASE in one write.** abort_release fails at 0, 2 and 4
+  link stages, and its ``_control`` entries, which write ABORT alone, pass.
+  When the write completes in the cycle of a launch (t), the port sends
+  DN_RELEASE in t+2, DN_LAUNCH in t+3 and t+4 and DN_ABORT in t+5, one
+  cycle past the bound of t+4 in the specification's Abort section. The
+  send order puts DN_RELEASE ahead of DN_LAUNCH, and DN_ABORT must follow
+  its group's DN_LAUNCH. When the write completes in the cycle after a
+  launch, DN_LAUNCH leaves in t+1 and t+2, DN_ABORT in t+3 and DN_RELEASE
+  in t+4, so the collars leave the busy state in t + Sd + 8 instead of the
+  t + Sd + 6 of the Control section. Every other offset passes, and no
+  operation reached a memory port after t + Sd + 9. The specification and
+  the port's send order disagree here, and one of them must change.

@@ -358,6 +358,21 @@ and DN_RELEASE).
        port empty, zero power, and no ERR_LINK or lost link beyond the one recorded at the reset's
        UP_HELLO. The long memory is checked against the model, and a checked run follows. It runs
        with no stages and with four stages each way.
+   * - abort_release
+     - small_full
+     - A CTRL write with ABORT and RELEASE (PSTRB[0] set) completes in every cycle from three
+       before to three after each of the five launches of a run from idle, one run per cycle. The
+       launch is not seen at the pins, so its cycle is taken as two cycles before DN_LAUNCH's
+       first beat in the run from idle, where no other message goes ahead of it. Both clusters
+       are reset alone before every run, so their collars are busy until a DN_RELEASE reaches
+       them. At the hub's pins every cluster with a running group must get DN_ABORT after its
+       DN_LAUNCH and by t+3, or by t+4 when its group was launched in cycle t. No group may launch
+       after t, every ready cluster must get exactly one DN_RELEASE, no operation may reach a
+       memory port after t + Sd + 9, repair_done must stay high from t+1, and a collar outside a
+       group must leave the busy state in cycle t + Sd + 6. The run must end once, the swept
+       group must read ABORTED, and the other memories are checked as in abort_end. The
+       ``_control`` entries write ABORT alone, and there every collar must stay busy. It runs at
+       0, 2 and 4 stages.
    * - power_check
      - small
      - A launch injected behind the hub is reported by the check at the collars and by the hub.

@@ -7,6 +7,7 @@ interface tb_func_if (
   logic [143:0] wdata;
   logic [143:0] rdata;
   logic         busy;
+  logic         in_group;  // named in the lane table of the previous cycle's command
 
   clocking cb @(posedge clk);
     default input #1step;

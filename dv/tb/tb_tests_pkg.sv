@@ -25,6 +25,7 @@ package tb_tests_pkg;
 `include "tb_tests_link.svh"
 `include "tb_tests_cover.svh"
 `include "tb_tests_abort_race.svh"
+`include "tb_tests_abort_release.svh"
 `include "tb_tests_meet.svh"
 `include "tb_tests_meet_rules.svh"
 `include "tb_tests_timeout.svh"
@@ -65,6 +66,8 @@ package tb_tests_pkg;
       test = create_enable_pause_test(name);
       if (test != null) return test;
       test = create_abort_copy_test(name);
+      if (test != null) return test;
+      test = create_abort_release_test(name);
       if (test != null) return test;
       test = create_pause_test(name);
       if (test != null) return test;

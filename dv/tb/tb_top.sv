@@ -293,6 +293,7 @@ module tb_top;
       tb_func_if func (clk);
 
       assign func.rdata = DATA_W'(func_rdata);
+      assign func.in_group = in_group;
       assign collar_chain_en = links.chain_enable_on[c] && links.chain_at[c] == m ? links.chain_stuck[c] : chain_en;
       always_comb begin
         in_group = 1'b0;
