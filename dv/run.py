@@ -36,11 +36,9 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/tb/coverage.vlt"]
 # The full-size bench builds without coverage, because the counters of its 1,024 collar instances
 # make its C++ about a fifth larger, and its one boot test also runs on the small configuration.
 UNCOVERED = {"top_fullsize_full"}
-# The full-size bench build (about 25 CPU minutes) sets the length of a run on eight cores. On six
-# or more slots it starts with the proofs and takes up to half the slots for its C++ compile. On
-# fewer it queues like any other build, because there it is not the long pole. Its one test (over
-# 20 minutes on a loaded machine) goes ahead of every other test on any slot count, because queued
-# behind them it would be the last job, with the other slots idle.
+# The full-size bench of make boot-full (about 25 CPU minutes to build) takes up to half the slots
+# for its C++ compile on six or more, and its tests, each over 20 minutes on a loaded machine, go
+# ahead of any other test.
 LONG_POLE = {"top_fullsize_full"}
 LONG_POLE_MIN_SLOTS = 6
 TEST_TIMEOUT = 900
