@@ -626,9 +626,11 @@ group's UP_DONE (see `Link start and resets`_).
 
 Each cluster's link port sends one message in every cycle it can start one.
 When several are due it sends them in this order: DN_SYNC, DN_ABORT,
-DN_CLEAR, DN_MARK, DN_RESULT, DN_CHAIN, DN_RELEASE, DN_LAUNCH, then the
-program copy. While the link is not ready it sends nothing but DN_SYNC, and
-in the cycle it acts on an UP_HELLO or a time-out it starts no message.
+DN_CLEAR, DN_MARK, DN_LAUNCH, DN_RESULT, DN_CHAIN, DN_RELEASE, then the
+program copy. DN_ABORT, DN_CLEAR and DN_MARK are never due in the cycle
+after a launch, so nothing goes ahead of DN_LAUNCH. While the link is not
+ready the port sends nothing but DN_SYNC, and in the cycle it acts on an
+UP_HELLO or a time-out it starts no message.
 
 A chain command of the loader, the fuse controller or the APB chain
 controller is handed to the cluster's link port only in a cycle in which
@@ -787,8 +789,8 @@ A live cluster never meets the time-out, for these reasons.
 - Messages that go ahead of a chain command add at most 7 beats in the two
   directions, because no run, and so no DN_MARK, DN_CLEAR or DN_ABORT, is
   under way while a chain write is served. A result read can wait behind
-  one DN_MARK per memory of the cluster at a START, which is still far
-  inside the bound.
+  a DN_LAUNCH or one DN_MARK per memory of the cluster at a START, which is
+  still far inside the bound.
 - A chain bit comes back Sd + Su + 5 cycles after its shift. The hub sends
   no shift while a chain command waits for its answer, so the cluster
   carries out every shift it gets on a ready link.
@@ -2072,10 +2074,13 @@ and every cluster is idle.
 
 A launch goes to the cluster's link port, which sends DN_LAUNCH once the
 cluster's program copy is current. The port sends program changes as they
-are written, so a run normally finds every copy current. DN_LAUNCH's first
-beat is then on link_dn_valid in the second cycle after the launch, or later
-when another message of the cluster (a RESULT read, for example) goes ahead
-of it. The group is done when its UP_DONE arrives at the port.
+are written, so a run finds every copy current, and DN_LAUNCH's first beat
+is on link_dn_valid in the second cycle after the launch (see `Requests and
+answers`_). The exception is a cluster that the scan picked while its link
+was down after a cluster reset, and whose link is ready again at the launch.
+The port then sends the whole program first, and DN_LAUNCH waits until the
+copy has left.
+The group is done when its UP_DONE arrives at the port.
 
 POWER counts a group's weight from the cycle after its launch, which is
 before DN_LAUNCH leaves the hub. If UP_DONE is on link_up_valid in cycle a,
@@ -2545,10 +2550,16 @@ and used from the next START. ABORT stops the run (see `Abort`_), and has no
 effect and no error while no run is busy. RELEASE sets repair_done, which
 stays set until reset, and sends DN_RELEASE to every cluster whose link is
 ready, so their collars leave the busy state. If the RELEASE write completes
-in cycle t, repair_done is high from cycle t+1 and the collars of a cluster
-with Sd downstream stages leave the busy state in cycle t+Sd+6. A cluster
-whose link is not ready does not get DN_RELEASE and must be released again
-once its link is up. In a
+in cycle t, repair_done is high from cycle t+1. When no other message of a
+cluster is due, its DN_RELEASE is on link_dn_valid in cycle t+2, and with Sd
+downstream stages its collars leave the busy state in cycle t+Sd+6. Every
+beat of a message that goes ahead of DN_RELEASE (see `Requests and
+answers`_) delays both by one cycle. A launch in cycle t, with ABORT in the
+same write, delays the release to t+Sd+9, because DN_LAUNCH and DN_ABORT go
+first. The latest case is t+Sd+M+7 for a cluster of M memories, when an
+ABORT has the scheduler send a DN_MARK for each pending memory of that
+cluster. A cluster whose link is not ready does not get DN_RELEASE and must
+be released again once its link is up. In a
 build with fuses RELEASE is refused with ERR_BUSY while boot is busy, and
 after boot it releases the clusters whose marker was not found. The W1 bits
 read zero, and DIAG reads zero in a build without the diagnosis log. ENABLE
@@ -2617,8 +2628,8 @@ as follows.
   UP_READY with the current epoch, and again from an UP_HELLO on a ready link
   or an answer time-out until the next one.
 - running rises in the cycle after the launch of a group, so one cycle
-  before DN_LAUNCH's first beat is on link_dn_valid unless another message
-  goes ahead of it (see `Scheduler and power`_). If the group's UP_DONE is
+  before DN_LAUNCH's first beat is on link_dn_valid unless DN_LAUNCH waits
+  for the program copy (see `Scheduler and power`_). If the group's UP_DONE is
   on link_up_valid in cycle a, running is low from cycle a+4. A lost link
   also clears it.
 - fault is set by every case that records ERR_LINK in `Faults`_, by
@@ -2749,14 +2760,17 @@ same run started from idle.
 The abort travels to each cluster as DN_ABORT. If the ABORT write completes
 (PREADY high) in cycle t, DN_ABORT is on link_dn_valid of every cluster with
 a running group by cycle t+4 (t+3 unless the group was launched in cycle t).
-A DN_ABORT always follows its group's DN_LAUNCH. After a cluster reset the
-port sends the whole program first, and its cluster takes no launch until
-the copy has left, so DN_LAUNCH's first beat is on link_dn_valid in the
-second cycle after its launch and is never queued behind the copy when
-ABORT is written.
-With Sd stages on the cluster's downstream link, test operations continue on
-that cluster's cmd_o through cycle t+Sd+8 at most and none appears from
-cycle t+Sd+9 on (see `Cluster timing`_).
+A DN_ABORT always follows its group's DN_LAUNCH, whose first beat is on
+link_dn_valid in the second cycle after its launch. With Sd stages on the
+cluster's downstream link, test operations continue on that cluster's cmd_o
+through cycle t+Sd+8 at most and none appears from cycle t+Sd+9 on (see
+`Cluster timing`_).
+
+These bounds do not hold for a group whose DN_LAUNCH waits for the program
+copy after a cluster reset (see `Scheduler and power`_). Its DN_ABORT is on
+link_dn_valid by cycle t+3 or in the cycle after the second beat of its
+DN_LAUNCH, whichever is later, and its test operations stop as `Cluster
+timing`_ gives for that DN_ABORT.
 
 A cluster held in reset never answers its DN_ABORT. Its link is then taken
 down at the answer time-out (see `Link start and resets`_), which completes
@@ -2936,6 +2950,11 @@ Requests that meet
      - Both act if the write is accepted. A write whose START is refused
        (ERR_BUSY, ERR_LINK or ERR_CONFIG) has no effect, so its RELEASE is
        dropped as well.
+   * - ABORT and RELEASE in one write while a run is busy
+     - Both act. DN_RELEASE leaves ahead of DN_ABORT, except on a cluster
+       whose group was launched in the write cycle or the cycle before.
+       There DN_LAUNCH finishes first, then DN_ABORT goes ahead of
+       DN_RELEASE (see `Control`_ and `Abort`_).
    * - START while a chain opened over APB or REGACC is open
      - PSLVERR, ERR_BUSY, nothing starts. The chain stays open.
    * - START whose transfer overlaps the end of a run
@@ -3020,7 +3039,8 @@ Requests that meet
        UP_DONE has arrived. Otherwise either record.
    * - CTRL.RELEASE during a run
      - repair_done rises. Memories in a running group stay busy until their
-       group ends.
+       group ends. DN_RELEASE can wait behind the cluster's DN_LAUNCH,
+       DN_ABORT, DN_MARK and DN_RESULT (see `Control`_).
    * - CTRL.RELEASE while a cluster's link is not ready
      - repair_done rises. That cluster gets no DN_RELEASE, and software
        writes RELEASE again once its link is ready.

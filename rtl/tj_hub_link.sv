@@ -253,9 +253,10 @@ module tj_hub_link
   end
 
   // SEND ARBITER
-  // One message per free cycle: SYNC, ABORT, CLEAR, MARK, result read, chain
-  // command, RELEASE, launch, then the program copy. Only SYNC goes out while
-  // the link is not ready.
+  // One message per free cycle: SYNC, ABORT, CLEAR, MARK, launch, result
+  // read, chain command, RELEASE, then the program copy. Only SYNC goes out
+  // while the link is not ready. The abort bound needs DN_LAUNCH to leave in
+  // the cycle after its launch, and no ABORT, CLEAR or MARK is ever due then.
   always_comb begin
     sync_pick    = 1'b0;
     abort_pick   = 1'b0;
@@ -287,6 +288,11 @@ module tj_hub_link
         mark_pick    = 1'b1;
         send_op      = DN_MARK;
         send_payload = DN_PAYLOAD_W'(mark_fifo_q[0]);
+      end else if (group_q == RQ_PEND && clean) begin
+        launch_pick  = 1'b1;
+        send_op      = DN_LAUNCH;
+        send_two     = 1'b1;
+        send_payload = DN_PAYLOAD_W'(launch_msg_q);
       end else if (result_q == RQ_PEND) begin
         result_pick  = 1'b1;
         send_op      = DN_RESULT;
@@ -298,11 +304,6 @@ module tj_hub_link
       end else if (release_pend_q) begin
         release_pick = 1'b1;
         send_op      = DN_RELEASE;
-      end else if (group_q == RQ_PEND && clean) begin
-        launch_pick  = 1'b1;
-        send_op      = DN_LAUNCH;
-        send_two     = 1'b1;
-        send_payload = DN_PAYLOAD_W'(launch_msg_q);
       end else if (item_valid) begin
         item_pick    = 1'b1;
         send_op      = item_op;

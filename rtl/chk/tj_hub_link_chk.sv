@@ -34,7 +34,9 @@ module tj_hub_link_chk
     input logic                          done_answer,    // UP_DONE taken on a ready link
     input logic                          timeout,
     input logic                          accept,         // the chain port takes a command
-    input logic                          release_sent
+    input logic                          release_sent,
+    input logic                          release_pend,   // DN_RELEASE waits to be sent
+    input logic                          lost            // the port starts no message but SYNC
 );
 
   down_op_e beat_op;
@@ -64,6 +66,13 @@ module tj_hub_link_chk
   assert property (@(posedge clk) disable iff (!rst_n) send_valid && !ready |-> send_op == DN_SYNC);
 
   // LAUNCH AND CHAIN
+  // launch is the scheduler's launch pulse (launch.launch). Its DN_LAUNCH is
+  // picked in the next cycle unless the link is lost or the program copy is
+  // not current. The copy is stale only after a link start, for a cluster
+  // the scheduler picked while its link was down.
+  a_launch_second_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch && clean ##1 !lost && clean |=> beat_first && beat_op == DN_LAUNCH);
   a_launch_clean :
   assert property (@(posedge clk) disable iff (!rst_n) launch_pick |-> clean && ready);
   a_no_shift_while_opening :
@@ -181,6 +190,32 @@ module tj_hub_link_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       release_sent |=> beat_first && beat_op == DN_RELEASE);
 
+  // Every cycle that DN_RELEASE waits on a ready link puts a beat of another
+  // message on the pins. The longest wait is behind the DN_MARK of every
+  // other memory of the cluster after an ABORT, one program beat and one
+  // DN_RESULT.
+  localparam int RELEASE_WAIT_MAX = MAX_MEMS + 1;
+  localparam int RELEASE_AGE_W = $clog2(RELEASE_WAIT_MAX + 2);
+
+  logic [RELEASE_AGE_W-1:0] release_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_age_q <= '0;
+    end else if (!release_pend || release_sent || lost) begin
+      release_age_q <= '0;
+    end else if (int'(release_age_q) <= RELEASE_WAIT_MAX) begin
+      release_age_q <= release_age_q + RELEASE_AGE_W'(1);
+    end
+  end
+
+  a_release_waits_for_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_pend && !release_sent && !lost |=> dn_valid[LINK_VALID_BEAT]);
+  a_release_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_sent |-> int'(release_age_q) <= RELEASE_WAIT_MAX);
+
   // MARK QUEUE
   a_mark_room :
   assert property (@(posedge clk) disable iff (!rst_n) mark_push |-> mark_count < 2'd2 || mark_pick);
@@ -217,5 +252,7 @@ bind tj_hub_link tj_hub_link_chk u_hub_link_chk (
     .done_answer  (got_done),
     .timeout      (timeout),
     .accept       (chain_accept_o),
-    .release_sent (chain.release_sent)
+    .release_sent (chain.release_sent),
+    .release_pend (release_pend_q),
+    .lost         (lost)
 );
