@@ -2076,11 +2076,7 @@ A launch goes to the cluster's link port, which sends DN_LAUNCH once the
 cluster's program copy is current. The port sends program changes as they
 are written, so a run finds every copy current, and DN_LAUNCH's first beat
 is on link_dn_valid in the second cycle after the launch (see `Requests and
-answers`_). The exception is a cluster that the scan picked while its link
-was down after a cluster reset, and whose link is ready again at the launch.
-The port then sends the whole program first, and DN_LAUNCH waits until the
-copy has left.
-The group is done when its UP_DONE arrives at the port.
+answers`_). The group is done when its UP_DONE arrives at the port.
 
 POWER counts a group's weight from the cycle after its launch, which is
 before DN_LAUNCH leaves the hub. If UP_DONE is on link_up_valid in cycle a,
@@ -2628,8 +2624,8 @@ as follows.
   UP_READY with the current epoch, and again from an UP_HELLO on a ready link
   or an answer time-out until the next one.
 - running rises in the cycle after the launch of a group, so one cycle
-  before DN_LAUNCH's first beat is on link_dn_valid unless DN_LAUNCH waits
-  for the program copy (see `Scheduler and power`_). If the group's UP_DONE is
+  before DN_LAUNCH's first beat is on link_dn_valid (see `Scheduler and
+  power`_). If the group's UP_DONE is
   on link_up_valid in cycle a, running is low from cycle a+4. A lost link
   also clears it.
 - fault is set by every case that records ERR_LINK in `Faults`_, by
@@ -2760,17 +2756,14 @@ same run started from idle.
 The abort travels to each cluster as DN_ABORT. If the ABORT write completes
 (PREADY high) in cycle t, DN_ABORT is on link_dn_valid of every cluster with
 a running group by cycle t+4 (t+3 unless the group was launched in cycle t).
-A DN_ABORT always follows its group's DN_LAUNCH, whose first beat is on
-link_dn_valid in the second cycle after its launch. With Sd stages on the
+A DN_ABORT always follows its group's DN_LAUNCH. After a cluster reset the
+port sends the whole program first, and its cluster takes no launch until
+the copy has left, so DN_LAUNCH's first beat is on link_dn_valid in the
+second cycle after its launch and is never queued behind the copy when
+ABORT is written. With Sd stages on the
 cluster's downstream link, test operations continue on that cluster's cmd_o
 through cycle t+Sd+8 at most and none appears from cycle t+Sd+9 on (see
 `Cluster timing`_).
-
-These bounds do not hold for a group whose DN_LAUNCH waits for the program
-copy after a cluster reset (see `Scheduler and power`_). Its DN_ABORT is on
-link_dn_valid by cycle t+3 or in the cycle after the second beat of its
-DN_LAUNCH, whichever is later, and its test operations stop as `Cluster
-timing`_ gives for that DN_ABORT.
 
 A cluster held in reset never answers its DN_ABORT. Its link is then taken
 down at the answer time-out (see `Link start and resets`_), which completes
