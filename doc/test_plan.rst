@@ -177,7 +177,7 @@ Top-level tests
      - Config
      - What it checks
    * - one_cluster
-     - small
+     - small, small_full
      - One cluster over APB with SPARE, ARRAY, REPAIR and VERIFY, directed and random maps. Verdicts
        against model and solver, the chain image against the model, and a VERIFY-only re-test of
        every repaired memory with zero fails.
@@ -185,26 +185,31 @@ Top-level tests
      - small, small_full, mix_a_full, mix_b_full, mix_c_full
      - Seeded chips with random cells, rows, columns, clusters, faulty spares and faults that appear
        only while a spare is in use, a third with committed spares loaded first and a third with a
-       random phase subset. ``make accept`` runs 2,000 chips.
+       random phase subset. In a build with fuses every chip that runs REPAIR and VERIFY then
+       programs a pass, and the image is decoded, booted and re-tested. ``make accept`` runs 2,000
+       chips outside CI.
    * - power_parallel
-     - small
+     - small, small_full
      - Clusters in parallel under several budgets, POWER polled on the bus, SKIPPED memories and the
        result table.
    * - corners
-     - small
+     - small_full
      - More failing bits than spare columns, a bad spare row when the array needs every spare row, a
        spare column that fails only in verify, a type with no spares.
-   * - dr1_row_key, dr2_committed, dr3_retry, dr5_locks, dr10_busy
-     - small
-     - The design review cases of ``doc/design_review.rst``.
+   * - dr1_row_key, dr3_retry, dr5_locks, dr10_busy
+     - small_full
+     - The cases DR-1, DR-3, DR-5 and DR-10 of the design review.
+   * - dr2_committed
+     - small, small_full
+     - The case DR-2 of the design review.
    * - raw_latency3
-     - small
+     - small_full
      - Read-after-write to one address across an element boundary at read latency 3.
    * - march_fill
-     - small
+     - small, small_full
      - 10N march on 8,192 x 144 mux 16 (at least 99.9% of cycles) and exact pause lengths.
    * - pause_max
-     - small, small_full
+     - small_full
      - Pause elements of the largest count, 2^24 - 1 cycles, between the march elements of the
        array section. One pause runs on one memory and then on a group of four memories of one
        cluster, and two pauses in the one section then run on a memory of each cluster, with a
@@ -215,14 +220,14 @@ Top-level tests
        runs it with pauses of 131,071 cycles (``+pause``), which leave the estimate below
        saturation, and make pause-max runs the full count.
    * - reset_midrun
-     - small
+     - small, small_full
      - clk reset in the array and verify phases and during chain shifting, an APB access in the
        first cycle after reset, and a correct run afterwards.
    * - abort_phases
-     - small
+     - small_full
      - ABORT in the spare, array and verify phases, ABORTED verdicts and no new spare left enabled.
    * - regs_access, chain_mismatch
-     - small
+     - small, small_full
      - Register map, strobes, PSLVERR cases, ERR_CONFIG, and a type table that disagrees with the
        collars (chain error, no update).
    * - chain_length
@@ -256,7 +261,7 @@ Top-level tests
      - Two programs that differ in one pause count and launch a different cluster first. A run of
        one is aborted in every third cycle of its preparation, from a phase the seed chooses, the
        pause is rewritten and the other is started at once. The restarted run must equal the
-       other program's run from idle.
+       other program's run from idle. ``make sweep`` aborts in every cycle, outside CI.
    * - cover_refusals
      - small, small_full
      - START refused while an APB chain is open, writes to left-out units (ERR_NOT_BUILT),
@@ -266,9 +271,24 @@ Top-level tests
 Link, fuse, boot, TAP and log tests
 -----------------------------------
 
-The tests of ``small.list`` run at 0 and at 4 link stages in each direction (the ``_s4`` entries),
-and the default build's list (``small_full.list``) runs its tests at stage counts from 0 to 4.
-The stage count is chosen at run time, so one build serves every count. The testbench's
+The link stage count of a top-level test is chosen at run time (``+stages_dn`` and ``+stages_up``,
+0 to 4 in each direction), so one build serves every count. Many tests have an entry with no
+stages and one with four stages each way (the ``_s4`` entries), and some run once at an uneven
+count such as one stage down and two up.
+
+A test that reaches none of the optional units (the TAP, the fuse controller and loader, and the
+diagnosis log) runs in the default build (``small_full.list``) alone, unless the build without
+options (``small.list``) needs it. That build keeps these tests:
+
+- its APB chain load and release tests
+- the refused accesses to left-out units (cover_refusals)
+- its reset tests
+- one random flow test (random_chips)
+- the tests and stage counts that run in no other list
+- the tests that rows of the mutant table run on this build
+
+A test that is in both lists may run at other stage counts in each (one_cluster with no stages in
+``small.list`` and at four in ``small_full.list``, march_fill the other way round). The testbench's
 real-power check at the collars runs in every test. So does a check at the hub's downstream pins
 that every payload bit above a message's payload width is zero, for every downstream message,
 with the widths of the payload table in the interface specification (zero for DN_ABORT, DN_CLEAR
@@ -296,10 +316,10 @@ and DN_RELEASE).
        up on the answer to it with no fault and no ERR_LINK, and send no other message or shift
        until four cycles after that answer.
    * - link_zero_payload
-     - small, small_full
+     - small_full
      - After a chip reset, cluster 0's answers are removed at the hub's input until the DN_SYNC of
-       epoch 1, 2 or 255 has left, so its link comes up on that epoch. The DN_RELEASE of the boot
-       (default build), the DN_RELEASE of a CTRL.RELEASE write, the DN_CLEAR of a START with no
+       epoch 1, 2 or 255 has left, so its link comes up on that epoch. The DN_RELEASE of the boot,
+       the DN_RELEASE of a CTRL.RELEASE write, the DN_CLEAR of a START with no
        phase bit and a BUDGET of 100, and the DN_ABORT of an aborted run must each reach cluster 0
        exactly once with beat bits [33:0] zero. Every memory of cluster 0 reads PASS after the run
        with no phase, the aborted memory reads ABORTED, and the link keeps its epoch with no fault
@@ -323,7 +343,7 @@ and DN_RELEASE).
        CHAIN_CTRL.error shows that the port took the UPDATE. The outcome of every offset is
        printed.
    * - link_timeout
-     - small, small_full
+     - small_full
      - One cluster held in reset for three answer time-outs while APB reads its RESULT during a run
        of the other cluster, sends it OPEN_ALL, and sends SHIFT, UPDATE and CLOSE to its open chain,
        and while a group of it runs. Each access ends with PSLVERR and ERR_LINK after the wait states
@@ -331,7 +351,7 @@ and DN_RELEASE).
        the model, the lost group releases its power, DN_SYNC is repeated through the reset, and the
        link, RESULT reads and chain loads work once the reset ends.
    * - abort_held_bound
-     - small, small_full
+     - small_full
      - ABORT of a run whose group was launched to a cluster already held in reset, so neither
        DN_LAUNCH nor DN_ABORT reaches it. The next DN_SYNC must leave exactly LINK_TIMEOUT + 1
        cycles after DN_ABORT, and the run must end with the lane ABORTED, its power released, the
@@ -374,7 +394,7 @@ and DN_RELEASE).
        ``_control`` entries write ABORT alone, and there every collar must stay busy. It runs at
        0, 2 and 4 stages.
    * - power_check
-     - small
+     - small_full
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
    * - link_reset_compare
      - small, small_full
@@ -496,14 +516,14 @@ and DN_RELEASE).
        as ABORTED. After a hub reset the log and its counters must read zero, right away and 3,000
        cycles after the links are back, and the memory must read ABORTED.
    * - meet_irq_done
-     - small, small_full
+     - small_full
      - Runs of three fault-free memories, each the same length from its START write, with a clear
        of IRQ_STATUS[0] written to complete one cycle before, in and one cycle after the cycle the
        bit is set. That cycle comes from a reference run and is confirmed in every run from the irq
        pin. The pins are timed by a RELEASE write: repair_done rises in the next cycle, and the
-       collars of a busy cluster (in the default build, one just reset) leave the busy state Sd + 6
-       cycles after it. The bit must stay set unless the clear comes after the set cycle, and the
-       test fails unless each of the three placements happened. In the build without fuses
+       collars of a busy cluster (one just reset) leave the busy state Sd + 6 cycles after it.
+       The bit must stay set unless the clear comes after the set cycle, and the test fails unless
+       each of the three placements happened. In the build without fuses
        IRQ_STATUS[2] is set only by a RELEASE write, and APB alone cannot place a clear in that
        cycle, so the min build has no case of it.
    * - meet_boot_clear
@@ -544,7 +564,8 @@ and DN_RELEASE).
    * - boot_accept, boot_reset, boot_bad_crc, boot_chain_broken
      - small_full
      - Boot against the model's union of valid passes, a reset during shifting and reboot, a bad
-       CRC pass skipped and counted, one cluster's chain broken (LR-4).
+       CRC pass skipped and counted, one cluster's chain broken (LR-4). boot_accept and
+       boot_reset also run at full size, outside CI (see below).
    * - boot_restart_second_load, boot_restart_answer_owed
      - small_full
      - A cluster reset alone after that cluster's UPDATE answer while the boot goes on, with its
@@ -611,7 +632,7 @@ and DN_RELEASE).
      - The chain_length faults at boot from a chip reset and after a hub reset alone, with
        records or old contents that put the marker in place.
    * - fourstate boot_blank, boot_passes
-     - default build, 2 x 4, Icarus
+     - make test-4state (default build, 2 x 4, Icarus)
      - A power-on load in a four-state simulator, from unknown initial values. Icarus does not
        take the RTL, so Yosys reads tj_top through slang and writes a generic netlist that keeps
        unknown values. Each cluster is a link responder with a chain model behind two link stages,
@@ -623,7 +644,7 @@ and DN_RELEASE).
        within 6,000 cycles, and BOOT_STATUS and BOOT_CHAIN_ERR must show a clean boot. It is run
        by ``make test-4state`` and counted as one result of ``make test``.
    * - enable_pause, boot_enable_pause
-     - small, small_full
+     - small, small_full (boot_enable_pause in small_full only)
      - chain_en_i of one collar held at 0 or 1 through plain loads that pause. Over APB the
        collars first get committed spares, then every load pauses 150 to 600 cycles where the
        marker sits in the held collar, every other load at random elsewhere too. A cycle model
@@ -638,9 +659,6 @@ and DN_RELEASE).
        rules at that spacing. A boot that pauses must instead carry an image that passes them.
        Every UPDATE must fail with ERR_CHAIN and leave every active register as it was, and the
        boot must report the cluster in BOOT_CHAIN_ERR and keep its collars busy.
-   * - random_chips_fuse
-     - small_full
-     - Seeded chips that program a pass, decode the image, reboot and re-test.
    * - tap_access, tap_trst, tap_clk_reset, tap_network_run, tap_chain_open, tap_openocd
      - small_full
      - IDCODE, BYPASS, REGACC, the SIB network, TRST with tck stopped, a clk reset with a REGACC
@@ -710,16 +728,25 @@ and DN_RELEASE).
        and pause for each run, and only the decisions are checked. Results and port sequences
        are checked against the model.
 
-At full size (fullsize_full), boot_accept at two link stages runs in CI from
-``fullsize_full.list``. Every cluster holds the same 32 memories of six types, rotated by the
-cluster's index, so the chains are equally long while one slot holds different types in
-neighbouring clusters and the fields of a slot start at different offsets. Its other stage counts and boot_reset are in ``fullsize_full.boot.list``,
-which runs outside CI (see the known-issues list). The configuration has a pre-build step
-(``dv/tb/configs/fullsize_full.pre``) that verilates tj_cluster once, at 32 memories and with its
-bound checkers, as a Verilator library. The bench is then built with ``TB_CLUSTER_LIB`` defined and
-places the library's wrapper (tj_cluster_lib) at every cluster position, and the cover points bound
-inside the cluster are left out of that build. The bench is built without coverage, so make
-coverage counts none of its lines or points.
+At full size (fullsize_full) the bench has 32 clusters of 32 memories and every option. Every
+cluster holds the same 32 memories of six types, rotated by the cluster's index, so the chains are
+equally long while one slot holds different types in neighbouring clusters and the fields of a slot
+start at different offsets. No CI list runs this bench. ``make boot-full`` runs boot_accept and
+boot_reset on it at 0, 2 and 4 link stages (``fullsize_full.boot.list``), outside CI, on every
+release commit. In CI the loader's budget cases at 32 clusters run in its unit bench (unit_boot),
+and boot_accept and boot_reset run on the small default build. The configuration has a pre-build
+step (``dv/tb/configs/fullsize_full.pre``) that verilates tj_cluster once, at 32 memories and with
+its bound checkers, as a Verilator library. The bench is then built with ``TB_CLUSTER_LIB`` defined
+and places the library's wrapper (tj_cluster_lib) at every cluster position, and the cover points
+bound inside the cluster are left out of that build. It is built without coverage, and make
+coverage does not run it.
+
+``make full-count`` builds the bench without options at the full cluster count (wide, 32 clusters
+of two memories) and runs ``wide.full.list`` outside CI, because the build takes long. It runs
+one_cluster on cluster 31, random_chips, power_parallel at one budget and regs_access, and two
+tests that run nowhere else. time_bound runs March C- on every memory and holds CYCLES between the
+model's lower bound and 115% of it, and array_all runs a fault-free array pass in which every
+memory must read PASS.
 
 Rules that other checks rest on
 -------------------------------
