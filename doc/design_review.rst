@@ -122,10 +122,8 @@ passes is kept in the known-issues list, not here.
        repairs are reloaded.
      - low
      - Collars hold func_busy_o from reset until repair_done.
-     - dr10_busy, boot_chain_broken, boot_accept_s0 and boot_accept_s4
-       in the build with fuses. In the build without fuses reset_midrun
-       checks that the collars of its run are busy after a clk reset,
-       and meet_run_release that every collar is busy before RELEASE.
+     - dr10_busy in the build without fuses, boot_chain_broken and
+       boot_accept_s0 and boot_accept_s4 in the build with fuses
    * - RV-1
      - A committed spare goes bad at a later pass. Unless a new spare can
        take over its cells, the memory is lost although spares remain.

@@ -196,12 +196,12 @@ Top-level tests
      - small_full
      - More failing bits than spare columns, a bad spare row when the array needs every spare row, a
        spare column that fails only in verify, a type with no spares.
-   * - dr1_row_key, dr3_retry, dr5_locks, dr10_busy
+   * - dr1_row_key, dr3_retry, dr5_locks
      - small_full
-     - The cases DR-1, DR-3, DR-5 and DR-10 of the design review.
-   * - dr2_committed
+     - The cases DR-1, DR-3 and DR-5 of the design review.
+   * - dr2_committed, dr10_busy
      - small, small_full
-     - The case DR-2 of the design review.
+     - The cases DR-2 and DR-10 of the design review.
    * - raw_latency3
      - small_full
      - Read-after-write to one address across an element boundary at read latency 3.

@@ -34,7 +34,7 @@ VERILATOR_FLAGS = [
 # the exclusions of dv/tb/coverage.vlt carry their reasons
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/tb/coverage.vlt"]
 # The full-size bench builds without coverage, because the counters of its 1,024 collar instances
-# make its C++ about a fifth larger, and its one boot test also runs on the small configuration.
+# make its C++ about a fifth larger, and the boot it checks also runs on the small configuration.
 UNCOVERED = {"top_fullsize_full"}
 # The full-size bench of make boot-full (about 25 CPU minutes to build) takes up to half the slots
 # for its C++ compile on six or more, and its tests, each over 20 minutes on a loaded machine, go

@@ -112,7 +112,7 @@ make mutants  # the mutant table, each row against its test
 make mutant-proofs # the eqy proofs of the rows settled by proof, without their tests
 make model    # Murphi model of the hub-cluster link (outside CI)
 make accept   # 2,000 seeded chips against the model and the solver (outside CI)
-make boot-full # full-size boot tests beyond the one in make test (outside CI)
+make boot-full # the boot tests at full size, 32 clusters of 32 memories (outside CI, run on every release commit)
 make sweep    # abort_estimate at every offset outside CI, where CI runs every third
 make pause-max # pause_max with pauses of 2^24 - 1 cycles, about five CPU hours (outside CI)
 make full-count # 32 clusters of two memories, a long compile (outside CI)
@@ -128,9 +128,13 @@ make pnr-same-<block> OLD=<commit> # whether a block's logic is the one laid out
 CI runs `bash .ci/run`, which installs what is missing and calls `make ci`
 (lint, elaboration, formal, the tests with the coverage check, and mutants). Results are written under `build/`,
 and the last line of a run counts passes and failures. The three memory
-mixes run in the default build only. The full-size build (32 clusters of 32
-memories, every option on) runs boot_accept at two link stages, and it is
-built without coverage. Tests listed in
+mixes run in the default build only. A test that reaches no optional unit
+runs in one build only, and the build without options keeps its
+APB chain load and release, the refused accesses to left-out units, its
+reset tests and a random flow test. The full-size build (32 clusters of 32
+memories, every option on) is not in CI. make boot-full runs its boot
+tests at 0, 2 and 4 link stages, and the loader's unit budget cases at 32
+clusters run in CI. Tests listed in
 `dv/tests/cases/known_failures.list` are expected to fail and are also listed
 in `doc/known_issues.rst`.
 
