@@ -388,11 +388,35 @@ and DN_RELEASE).
        them. At the hub's pins every cluster with a running group must get DN_ABORT after its
        DN_LAUNCH and by t+3, or by t+4 when its group was launched in cycle t. No group may launch
        after t, every ready cluster must get exactly one DN_RELEASE, no operation may reach a
-       memory port after t + Sd + 9, repair_done must stay high from t+1, and a collar outside a
-       group must leave the busy state in cycle t + Sd + 6. The run must end once, the swept
-       group must read ABORTED, and the other memories are checked as in abort_end. The
-       ``_control`` entries write ABORT alone, and there every collar must stay busy. It runs at
-       0, 2 and 4 stages.
+       memory port after t + Sd + 9, and repair_done must stay high from t+1.
+
+       The release is checked per cluster from the cycle r of its DN_RELEASE on link_dn_valid.
+       r must be t+2 plus one for every beat of another message from t+2 on, so every cycle from
+       t+2 to r-1 carries such a beat, and none of those messages may be one that the send order
+       puts after DN_RELEASE. A collar outside a group must leave the busy state exactly in
+       r + Sd + 4, which must be no later than t + Sd + M + 7. DN_RELEASE must leave ahead of
+       DN_ABORT, except on a cluster whose group was launched in t or t-1, where DN_ABORT goes
+       first. The run must end once, the swept group must read ABORTED, and the other memories
+       are checked as in abort_end. The ``_control`` entries write ABORT alone, and there every
+       collar must stay busy. The ``_release_only`` entries write RELEASE alone at two cycles
+       either side of each launch. There the release rule above applies, no DN_ABORT may be
+       sent, every launch of the run from idle must reach its cluster with the same group, and
+       the run must end normally with every verdict equal to the model's. It runs at 0, 2 and 4
+       stages, and RELEASE alone at 0 and 4.
+   * - launch_after_reset
+     - small_full
+     - Five memories of cluster 0 run one group at a time. While the first group runs, the
+       cluster is reset alone for 1, 6 or 40 cycles, with the reset end swept over 33
+       consecutive cycles (three scan periods), so the link comes back at every point of the
+       scan that leads to the next launch to that cluster. LINK_STATUS[0] is read back to back
+       from the reset on, and running, which rises in the cycle after a launch, bounds each
+       launch from both sides. After the DN_SYNC that brings the link back, the whole program
+       must be sent before any DN_LAUNCH, the first DN_LAUNCH must leave two cycles or more
+       after the copy's last beat, and running must not rise before that beat has left. Every
+       DN_LAUNCH must leave no earlier than two cycles after a poll that saw running low, and no
+       later than one cycle after the first poll that saw it high. An ABORT then ends the run,
+       which must end once with no power left. It runs at 0 and 4 stages. Both entries fail (see
+       the known issues).
    * - power_check
      - small_full
      - A launch injected behind the hub is reported by the check at the collars and by the hub.

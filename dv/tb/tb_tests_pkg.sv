@@ -38,6 +38,7 @@ package tb_tests_pkg;
 `include "tb_tests_boot_held.svh"
 `include "tb_tests_payload.svh"
 `include "tb_tests_launch_keys.svh"
+`include "tb_tests_launch_reset.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -80,6 +81,8 @@ package tb_tests_pkg;
       test = create_payload_test(name);
       if (test != null) return test;
       test = create_launch_keys_test(name);
+      if (test != null) return test;
+      test = create_launch_reset_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
