@@ -3785,16 +3785,13 @@ strobe. With 150 records in four passes it measured the figures below.
 ========== ============ =========================== ===================
 Stages     Test         repair-done after (cycles)  Run by
 ========== ============ =========================== ===================
-0 and 0    boot_accept  3,271                       make boot-full
-2 and 2    boot_accept  3,258                       make test
-4 and 4    boot_accept  3,319                       make boot-full
-0 and 0    boot_reset   3,309 for every reboot      make boot-full
-2 and 2    boot_reset   3,315 for every reboot      make boot-full
-4 and 4    boot_reset   3,241 for every reboot      make boot-full
+0 and 0    boot_accept  3,272                       make boot-full
+2 and 2    boot_accept  3,258                       make boot-full
+4 and 4    boot_accept  3,320                       make boot-full
+0 and 0    boot_reset   3,310 for every reboot      make boot-full
+2 and 2    boot_reset   3,316 for every reboot      make boot-full
+4 and 4    boot_reset   3,242 for every reboot      make boot-full
 ========== ============ =========================== ===================
-
-The make boot-full rows were measured on an earlier loader that finished
-one cycle sooner, before it waited for its DN_RELEASE messages to leave.
 
 boot_reset writes its 150 records in three passes and resets the chip at
 30, 60, 80, 95 and 99 % of a clean boot. The reboot after each reset, and

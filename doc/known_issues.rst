@@ -53,37 +53,18 @@ Checks bounded or outside CI
   exclusion, but an edit inside a range that leaves both ends in place is
   not caught.
 - **Full-size configuration.** The 32 x 32 build with every option
-  (fullsize_full) runs boot_accept at two link stages in CI
-  (``fullsize_full.list``). boot_accept at 0 and 4 stages and boot_reset
-  at 0, 2 and 4 stages stay in ``fullsize_full.boot.list`` and run only in
-  make boot-full, because boot_reset takes 25 to 55 minutes on a loaded
-  machine. The pre-build step verilates tj_cluster once, at 32 memories and
-  with its bound checkers, as a Verilator library, and the bench links that
-  one model at all 32 positions. The bench is built without coverage.
-
-  make boot-full was last run with two jobs on the RTL of 00aeb65 and was
-  not repeated on this version. It built the bench in 1,770 s while
-  acceptance chips, synthesis and layouts kept the eight cores busy, and
-  its five tests passed with these wall times:
-
-  =============== ======= =========
-  Test            Stages  Wall time
-  =============== ======= =========
-  boot_accept     0       1,301 s
-  boot_accept     4       1,255 s
-  boot_reset      0       3,245 s
-  boot_reset      2       2,996 s
-  boot_reset      4       1,534 s
-  =============== ======= =========
-
-  boot_reset at no stages came within six minutes of the 3,600 s limit of
-  make boot-full on that loaded machine. Verilator 5.052 writes the
-  scheduling code of every collar and every collar checker once per
-  instance, for all 1,024 memories, so the simulation ran at 35 to 110
-  cycles a second. A cheaper bench needs the
-  collars out of the top-level model, for example inside the cluster
-  library, which we have not tried. The min build at full size (fullsize)
-  still places tj_cluster inline and has no list.
+  (fullsize_full) is not in CI. make boot-full runs boot_accept and
+  boot_reset at 0, 2 and 4 link stages (``fullsize_full.boot.list``) and
+  is run on every release commit. On fc15235, whose RTL is this version's,
+  it built the bench in 503 s and passed all six tests in 1,378 s with six
+  jobs, the longest test (boot_reset at four stages) taking 876 s. The
+  pre-build step verilates tj_cluster once, at 32 memories and with its
+  bound checkers, as a Verilator library, and the bench links that one
+  model at all 32 positions. The collars stay in the top-level model, and
+  Verilator 5.052 writes the scheduling code of every collar and collar
+  checker once per instance, so the bench is slow to build and to run.
+  The bench is built without coverage. The min build at full size
+  (fullsize) still places tj_cluster inline and has no list.
 - **Boot time at 1,024 memories.** Every layout measured boots within the
   6,000 cycles (see the specification's Timing). The loader's unit bench,
   with 2,112-bit chains and 150 records in four passes, runs every budget
@@ -91,10 +72,9 @@ Checks bounded or outside CI
   gives 2,554 to 5,550, 2,562 to 5,558 and 2,570 to 5,566 cycles, and the
   worst boot, a stuck enable at four stages, leaves 434 cycles. The full-size
   top-level bench, whose chains hold 879 data bits and whose types differ
-  between clusters in every slot, gives 3,271, 3,258 and 3,319 cycles at 0,
-  2 and 4 stages (make test at two stages, make boot-full at 0 and 4 on
-  the RTL of 00aeb65), and every reboot of boot_reset came within 3,315
-  cycles. Every repair port, and the chain
+  between clusters in every slot, gives 3,272, 3,258 and 3,320 cycles at 0,
+  2 and 4 stages (make boot-full), and every reboot of boot_reset came
+  within 3,316 cycles. Every repair port, and the chain
   read-back of clusters 0 and 31, equals the model's merge of the valid
   passes, also after each reset during the boot.
 
@@ -148,17 +128,20 @@ Checks bounded or outside CI
   window, the hub's chain owner mux and link port, the REGACC window, the
   wiring of the open-chain flags, the place of first_set, the loader's
   watch of link restarts, the zero payload of DN_ABORT, DN_CLEAR and
-  DN_RELEASE, the marker index of the boot load, and the scheduler's scan,
-  which now judges every cluster on the state at its start and waits for
-  the work left before the first scan of a run. The scan change can move
-  which cluster a group goes to and when, which changes no verdict by the
-  specification but changes the order of each chip's groups. The other
+  DN_RELEASE, the marker index of the boot load, the link port's send
+  order (DN_LAUNCH now goes ahead of DN_RESULT, DN_CHAIN and DN_RELEASE),
+  and the scheduler's scan, which now judges every cluster on the state at
+  its start and waits for the work left before the first scan of a run.
+  The scan change can move which cluster a group goes to and when, which
+  changes no verdict by the specification but changes the order of each
+  chip's groups. The send order moves a RESULT read or a RELEASE that
+  meets a launch by up to two cycles, and no verdict depends on that. The other
   changes act only on a link restart, a clk reset or a link epoch other
   than 0 (REGACC's BUSY stays set one tck cycle longer), and no acceptance
   chip has these.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
-  Both passed on 4077a14, whose RTL is this version's. Yosys turns the
+  Both passed on fc15235, whose RTL is this version's. Yosys turns the
   loader's type map lookups into constant ROMs of up to 2,048 x 4 bits, so
   ``syn/block/config.mk`` raises the flow's RAM size limit to 8,192 bits.
   What the checks leave out:
@@ -183,8 +166,8 @@ Checks bounded or outside CI
   synthesis, where the hold repair could not place its buffers, and it has
   left make pnr. The README's layout table names the commit each block was
   laid out on, and make pnr-same shows the others have the same generic
-  netlist on this version. make pnr has not been run as one command on this
-  version, because it lays out all 20 blocks again. The full-size figures of tj_cluster, tj_top and
+  netlist on this version. make pnr as one command is a missed target (see
+  below). The full-size figures of tj_cluster, tj_top and
   tj_sched come from make synth only, on earlier RTL (see the README).
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
@@ -209,6 +192,19 @@ Targets missed
   these figures CI on two cores takes well over the 90 minutes allowed
   (71 min 24 s on 27e6f62). This is the first two-core run on this
   version.
+
+- **make pnr as one command.** Every block passes make pnr-<block> on its
+  own (the README's layout table), but make pnr has not passed as one
+  command. Under make -j the flow's own make looked for SDC files that its
+  steps write as side effects, and every block failed at once.
+  ``syn/block/pnr.sh`` now runs the flow's make serially. A second run,
+  make -j3 with two threads per block on four cores, lost tj_sched to the
+  kernel's out-of-memory kill when three detailed routes (tj_sched,
+  tj_boot and tj_bira, 8.7, 7.7 and 6.9 GB) ran at once on the 24 GB
+  machine, and it was stopped after 65 minutes with tj_boot and tj_bira
+  still routing. Run serially, the 20 layouts take several hours on eight
+  cores (tj_boot alone took 132 minutes). Two of the largest routes at
+  once would fit in memory, so make -j2 is the next attempt.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -344,7 +340,7 @@ Weaknesses found by reasoning
   boot takes at least as many cycles as the model's shift count, but the
   model counts one cycle per shift where a paced load takes two, so the
   check is loose. The model's boot estimate (2,091 cycles) is printed but
-  not checked against the measured boot (3,271 cycles at no stages).
+  not checked against the measured boot (3,272 cycles at no stages).
 - **Rules without a test.** Two outcomes of the specification's rule for a
   cluster reset during a run are not reached by any test: a memory that an
   ABORT marks while its cluster's link is down, and a group whose UP_DONE is
@@ -356,13 +352,13 @@ Weaknesses found by reasoning
   group's UP_DONE is already owed, whose wait the owed time shortens (the
   specification's wait-state table), is not driven by any test either.
 
-- **Abort bound with RELEASE.** By our reading of the hub link port, a
-  CTRL write that sets ABORT and RELEASE together and completes in the
-  cycle of a launch sends DN_RELEASE first and DN_LAUNCH after it, so that
-  DN_ABORT's first beat leaves in cycle t+5, one cycle after the bound of
-  the specification's Abort section, and the cmd_o bound would slip by one
-  cycle with it. This has not been simulated, and no test writes both bits
-  at once.
+- **Longest RELEASE wait.** The Control section gives the latest cycle at
+  which the collars leave the busy state after RELEASE as t+Sd+M+7, for an
+  ABORT that makes the scheduler send a DN_MARK for each pending memory of
+  the cluster ahead of the DN_RELEASE. That figure is our reasoning over
+  the port's send order. tj_hub_link_chk asserts the wait in every
+  simulation, but no test drives that case.
+
 - **Four-state boot check.** make test-4state (part of make test) runs two
   boot loads of tj_top, at two clusters of four memories with every option
   on, in Icarus from unknown initial values. Icarus 13 cannot read our RTL
@@ -377,15 +373,19 @@ Test failures
 
 ``dv/tests/cases/known_failures.list`` lists the entries below.
 
-- **ABORT and RELEASE in one write.** abort_release fails at 0, 2 and 4
-  link stages, and its ``_control`` entries, which write ABORT alone, pass.
-  When the write completes in the cycle of a launch (t), the port sends
-  DN_RELEASE in t+2, DN_LAUNCH in t+3 and t+4 and DN_ABORT in t+5, one
-  cycle past the bound of t+4 in the specification's Abort section. The
-  send order puts DN_RELEASE ahead of DN_LAUNCH, and DN_ABORT must follow
-  its group's DN_LAUNCH. When the write completes in the cycle after a
-  launch, DN_LAUNCH leaves in t+1 and t+2, DN_ABORT in t+3 and DN_RELEASE
-  in t+4, so the collars leave the busy state in t + Sd + 8 instead of the
-  t + Sd + 6 of the Control section. Every other offset passes, and no
-  operation reached a memory port after t + Sd + 9. The specification and
-  the port's send order disagree here, and one of them must change.
+- **Launch after a cluster reset.** launch_after_reset fails at 0 and 4
+  link stages. The Abort section says a cluster takes no launch until its
+  program copy has left after a cluster reset, so DN_LAUNCH leaves in the
+  second cycle after its launch. The test resets one cluster alone for 1,
+  6 or 40 cycles during a run, at 33 reset ends, and polls LINK_STATUS.
+  At no stages (seed 888) the UP_HELLO arrives in cycle h, running is high
+  from h+31, the copy runs to h+92 and DN_LAUNCH leaves in h+93, about 60
+  cycles late, at 12 of the 33 reset ends. At four stages (seed 889) every
+  point fails the same way. By our reading of the RTL the scheduler can
+  pick a cluster whose link is down after its reset, and launches to it
+  once the link is ready, with the copy still to be sent. An ABORT written
+  in that window would put DN_ABORT after its bound, which the test does
+  not drive. The mend belongs in tj_sched (check the link and the copy at
+  the launch) and needs a new layout of that block, so it is not made in
+  this version. tj_hub_link_chk's a_launch_second_cycle checks the launch
+  timing only for a current copy.

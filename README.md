@@ -169,8 +169,8 @@ in each direction.
 | Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,341 against 5,120 cycles) | `make test` (test_time, in the `.ci/run` of f7efd09) |
 | Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,500 against 16,384 cycles) | `make test` (test_time, in the `.ci/run` of f7efd09) |
 | Test time, MIX_C | at most 115% of the model's bound | 105.7% (72,320 against 68,438 cycles) | `make test` (test_time, in the `.ci/run` of f7efd09) |
-| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,554 to 5,550, 2,562 to 5,558 and 2,570 to 5,566 cycles at 0, 2 and 4 stages, and 2,784 to 5,794 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,258 cycles at 2 stages (in the `.ci/run` of f7efd09), and 3,271 and 3,319 at 0 and 4 stages on the RTL of 00aeb65, whose loader finished one cycle sooner (not repeated) | `make test` (unit_boot budget cases, fullsize_full boot_accept_s2), `make boot-full` (0 and 4 stages) |
-| Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,315 cycles, on the RTL of 00aeb65 (not repeated) | `make boot-full` (boot_reset) |
+| Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,554 to 5,550, 2,562 to 5,558 and 2,570 to 5,566 cycles at 0, 2 and 4 stages, and 2,784 to 5,794 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,272, 3,258 and 3,320 cycles at 0, 2 and 4 stages | `make test` (unit_boot budget cases), `make boot-full` (boot_accept) |
+| Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,316 cycles | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: all 2,000 chips, 0 disagreements, 1,558 fuse passes programmed, decoded and rebooted with every check passing; both on the RTL of 00aeb65 (not repeated, see the known issues) | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,682 of 4,698), 98.2% of branches (1,980 of 2,017) | `make coverage` (in the `.ci/run` of f7efd09) |
@@ -181,11 +181,11 @@ in each direction.
 | tj_cluster at 32 memories | no negative slack | 159,453 cells, +1,288 ps, hold +75 ps, on 00aeb65, whose cluster RTL differs from this version's only by a package function the cluster does not use (not repeated) | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 590,017 cells, +678 ps, hold +55 ps, on the RTL of 00aeb65 (not repeated) | `make synth-top` |
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 97,501 cells, +718 ps (hold +74 ps), on a6ea297 (not repeated; at two clusters of four memories its generic netlist is this version's, by `make pnr-same-sched`) | `make synth-sched` |
-| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL, on 4077a14, whose RTL is this version's | `make netlist-test` (outside CI) |
-| Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on 4077a14, whose RTL is this version's | `make netlist-x` (outside CI) |
+| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL, on fc15235, whose RTL is this version's | `make netlist-test` (outside CI) |
+| Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on fc15235, whose RTL is this version's | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine (the model is unchanged in this version) | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of f7efd09) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of this version: tj_boot, tj_fuse, tj_hub_chain, tj_hub_link and tj_sched laid out on it or on a commit that `make pnr-same` shows to have it, the other 15 shown by `make pnr-same` to have it | `make pnr` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of this version: tj_hub_link laid out on it, the other 19 laid out on a commit that `make pnr-same` shows to have it. make pnr as one command has not passed (see the known issues) | `make pnr-<block>`, `make pnr-same-<block>` |
 | CI time on eight cores | about 30 minutes | 37 min 32 s for a clean clone of f7efd09 on an otherwise idle machine, empty HOME, cold compiler cache, 487 passed and 0 failed (20 min 36 s for 459 results on 27e6f62; see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes | not met: a clean clone of f7efd09 pinned to two cores on an otherwise idle machine had built its 16 benches and run lint, elaboration and formal after 83 minutes, with the tests barely begun, and was stopped (71 min 24 s on 27e6f62; see the known issues) | `.ci/run` |
 | CI of this version | every check passes | 487 passed and 0 failed for a clean clone of f7efd09 (the run of the row above) | `.ci/run` |
@@ -280,8 +280,8 @@ top-wiring-full pass on this version.
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,989 | 922 | 42% | +1,518 | +41.7 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
 | tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,882 | 230 | 43% | +1,215 | +60.7 | 0 | c338020 | `make pnr` (pnr-hub_chain) |
 | tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,882 | 230 | 43% | +1,365 | +52.9 | 0 | c338020 | `make pnr` (pnr-hub_chain) |
-| tj_hub_link | as built | WC | 6,553 | 737 | 30% | +1,246 | +27.3 | 0 | c338020 | `make pnr` (pnr-hub_link) |
-| tj_hub_link | as built | BC | 6,553 | 737 | 30% | +1,683 | +45.6 | 0 | c338020 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | WC | 6,498 | 736 | 30% | +1,253 | +23.5 | 0 | 43ba213 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | BC | 6,498 | 736 | 30% | +1,649 | +46.8 | 0 | 43ba213 | `make pnr` (pnr-hub_link) |
 | tj_fuse | 2 clusters of 4 memories | WC | 8,077 | 1,035 | 41% | +1,249 | +47.1 | 0 | cd35803 | `make pnr` (pnr-fuse) |
 | tj_fuse | 2 clusters of 4 memories | BC | 8,077 | 1,035 | 41% | +1,376 | +43.6 | 0 | cd35803 | `make pnr` (pnr-fuse) |
 | tj_boot | 2 clusters of 4 memories | WC | 27,218 | 3,422 | 40% | +527 | +55.3 | 0 | c338020 | `make pnr` (pnr-boot) |
