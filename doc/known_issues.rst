@@ -177,21 +177,13 @@ Checks bounded or outside CI
 Targets missed
 --------------
 
-- **CI time on eight cores.** The ``.ci/run`` of f7efd09 took 37 min 32 s
-  on an otherwise idle machine with a cold compiler cache, against the
-  aim of about 30 minutes (20 min 36 s for 459 results on 27e6f62). The
-  16 bench builds take 4,547 s between them and the tests 8,498 s, the
-  longest the full-size boot_accept_s2 (207 s), the two pause_max_short
-  entries and the five launch_keys entries.
-- **CI time on two cores.** A ``.ci/run`` of f7efd09 pinned to two cores
-  with taskset on an otherwise idle machine had, after 83 minutes, built
-  all 16 benches (the full-size bench alone in 1,967 s) and run lint,
-  elaboration and the 19 formal tasks (all 19 PASS in its formal log),
-  but had hardly begun the tests,
-  which take 8,498 s of test time on eight cores. It was stopped there. By
-  these figures CI on two cores takes well over the 90 minutes allowed
-  (71 min 24 s on 27e6f62). This is the first two-core run on this
-  version.
+- **CI time on eight cores.** The aim is about 30 minutes. The last
+  eight-core measurement, 37 min 32 s for f7efd09 on an otherwise idle
+  machine, was made before the full-size bench left CI and the build
+  without options lost 29 entries, and this version was not measured on
+  eight cores. On two cores, an otherwise idle machine gave 72 min 21 s
+  for af6d698 (464 passed, 2 listed known failures), inside the 90
+  minutes with 17 min 39 s to spare.
 
 - **make pnr as one command.** Every block passes make pnr-<block> on its
   own (the README's layout table), but make pnr has not passed as one
