@@ -321,8 +321,12 @@ module tj_hub_link
 
   // GROUP
   // A group that cannot reach the cluster completes at once with every lane
-  // aborted, so its power is released and the scheduler goes on.
+  // aborted, so its power is released and the scheduler goes on. A launch is
+  // judged on the link in its own cycle: one made while the link is not
+  // ready (also in the cycle UP_READY is taken) is never sent, even if the
+  // link is ready in the next cycle.
   logic                 done_q;
+  logic                 dead_q;
   verdict_e [LANES-1:0] verdict_q;
   logic                 done_fault;
 
@@ -331,6 +335,7 @@ module tj_hub_link
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       group_q      <= RQ_IDLE;
+      dead_q       <= 1'b0;
       launch_msg_q <= '0;
       abort_sent_q <= 1'b0;
       abort_pend_q <= 1'b0;
@@ -340,8 +345,10 @@ module tj_hub_link
     end else begin
       done_q <= 1'b0;
 
+      dead_q <= 1'b0;
       if (launch.launch) begin
         group_q <= RQ_PEND;
+        dead_q <= lost;
         abort_sent_q <= 1'b0;
         launch_msg_q <= '{
             entry: launch.entry,
@@ -349,7 +356,7 @@ module tj_hub_link
             lane_mem: launch.lane_mem,
             lane_valid: launch.lane_valid
         };
-      end else if (group_q != RQ_IDLE && lost) begin
+      end else if (group_q != RQ_IDLE && (lost || dead_q)) begin
         group_q <= RQ_IDLE;
         done_q  <= 1'b1;
         for (int k = 0; k < LANES; k++) begin
@@ -382,7 +389,10 @@ module tj_hub_link
     end
   end
 
-  assign launch.idle    = group_q == RQ_IDLE && (clean || !ready);
+  // Idle with the copy current, or with the link down and not taking
+  // UP_READY in this cycle: a launch made in the next cycle is then either
+  // sent at once or never sent.
+  assign launch.idle    = group_q == RQ_IDLE && (clean || !ready) && !ready_seen;
   assign launch.done    = done_q;
   assign launch.verdict = verdict_q;
 

@@ -11,7 +11,7 @@ interface tj_launch_if;
   logic                                       abort;  // level, held until done
 
   // COMPLETION
-  logic                                       idle;  // no group outstanding, program copy current or link down
+  logic                                       idle;  // no group outstanding, copy current or link down and no UP_READY
   logic                                       done;  // one cycle, UP_DONE arrived or the link was lost
   verdict_e    [    LANES-1:0]                verdict;
 

@@ -131,6 +131,7 @@ module tj_sched
   logic        [   POWER_W-1:0]                launch_add;
   logic                                        do_launch;
   logic                                        do_skip;
+  logic                                        launch_idle_q;
   logic                                        run_end;
   logic        [N_CLUSTERS-1:0]                abort_mark;
 
@@ -272,7 +273,25 @@ module tj_sched
   );
 
   // LAUNCH AND SKIP
-  assign do_launch = state_q == ST_LAUNCH && !best_skip && !abort_q;
+  // The chosen cluster must have been idle in the cycle before the launch,
+  // that is with no group outstanding and its program copy current, or with
+  // its link down (the port then completes the group at once). A cluster
+  // whose copy is still on the link takes no launch, and the next scan
+  // waits for it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launch_idle_q <= 1'b0;
+    end else begin
+      launch_idle_q <= 1'b0;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (best_cluster == CL_IDX_W'(c)) begin
+          launch_idle_q <= cl_idle[c];
+        end
+      end
+    end
+  end
+
+  assign do_launch = state_q == ST_LAUNCH && !best_skip && !abort_q && launch_idle_q;
   assign do_skip = state_q == ST_LAUNCH && best_skip && !abort_q;
   assign launch_add = do_launch ? POWER_W'(launch_weight_q) : '0;
   assign run_end = pending_q == '0 && running_q == '0 && !release_pending;

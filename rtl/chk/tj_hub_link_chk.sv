@@ -66,13 +66,18 @@ module tj_hub_link_chk
   assert property (@(posedge clk) disable iff (!rst_n) send_valid && !ready |-> send_op == DN_SYNC);
 
   // LAUNCH AND CHAIN
-  // launch is the scheduler's launch pulse (launch.launch). Its DN_LAUNCH is
-  // picked in the next cycle unless the link is lost or the program copy is
-  // not current. The copy is stale only after a link start, for a cluster
-  // the scheduler picked while its link was down.
+  // launch is the scheduler's launch pulse (launch.launch). A launch on a
+  // ready link finds the program copy current, and its DN_LAUNCH's first
+  // beat leaves in the second cycle unless the link is lost in the first.
+  // A launch while the link
+  // is not ready is never sent.
+  a_launch_current :
+  assert property (@(posedge clk) disable iff (!rst_n) launch && !lost |-> clean);
   a_launch_second_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      launch && clean ##1 !lost && clean |=> beat_first && beat_op == DN_LAUNCH);
+      launch && !lost ##1 !lost |=> beat_first && beat_op == DN_LAUNCH);
+  a_launch_down_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n) launch && lost |=> !launch_pick);
   a_launch_clean :
   assert property (@(posedge clk) disable iff (!rst_n) launch_pick |-> clean && ready);
   a_no_shift_while_opening :

@@ -265,6 +265,7 @@ module fv_sched
   logic past_rst_n_q;
   logic past_locked_q;
   logic past_busy_q;
+  logic [N_CLUSTERS-1:0] past_idle_q;
   logic past_time_start_q;
   logic [POWER_W-1:0] past_budget_q;
   type_entry_t [TYPES-1:0] past_table_q;
@@ -274,6 +275,7 @@ module fv_sched
     past_rst_n_q <= rst_n;
     past_locked_q <= sched_bus.busy || boot_busy || fuse_busy;
     past_busy_q <= sched_bus.busy;
+    past_idle_q <= link_idle;
     past_time_start_q <= u_sched.u_time.start_i;
     past_budget_q <= sched_bus.budget;
     past_table_q <= type_table;
@@ -490,6 +492,7 @@ module fv_sched
     always_comb begin
       if (rst_n && !init_q && launch[c]) begin
         a_launch_single : assert (!outstanding_q[c]);
+        a_launch_idle : assert (past_idle_q[c]);
         a_launch_fits : assert (SUM_W'(sched_bus.power) + SUM_W'(launch_weight[c]) <= SUM_W'(sched_bus.budget));
         a_launch_members : assert (lane_valid[c] != '0 && members_distinct[c] && members_typed[c]);
         a_launch_enabled : assert ((launch_members[c] & ~enabled_q[c]) == '0);
