@@ -2853,7 +2853,8 @@ when that UP_HELLO arrives on a ready link, or earlier when an answer the
 cluster owes is LINK_TIMEOUT cycles late (see `Link start and resets`_).
 In both cases it acts as follows.
 
-- ERR_LINK is recorded and the cluster's fault bit is set.
+- ERR_LINK is recorded in cycle h+3, for an UP_HELLO on link_up_valid in
+  cycle h, and the cluster's fault bit is set.
 - An outstanding group completes at once with every lane ABORTED, and its
   power is released. A run in progress goes on without that cluster (see
   `Scheduler and power`_).
