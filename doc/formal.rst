@@ -253,6 +253,8 @@ a_table_locked              the type table does not change while a run, boot
                             or fuse operation is busy
 a_launch_single             no launch to a cluster whose group is not
                             completed
+a_launch_idle               a launch goes only to a cluster whose port
+                            was idle in the previous cycle
 a_launch_members            a group has at least one lane and distinct
                             present memories, all of the group's type
 a_launch_enabled            every member was enabled at START

@@ -363,21 +363,4 @@ Weaknesses found by reasoning
 Test failures
 -------------
 
-``dv/tests/cases/known_failures.list`` lists the entries below.
-
-- **Launch after a cluster reset.** launch_after_reset fails at 0 and 4
-  link stages. The Abort section says a cluster takes no launch until its
-  program copy has left after a cluster reset, so DN_LAUNCH leaves in the
-  second cycle after its launch. The test resets one cluster alone for 1,
-  6 or 40 cycles during a run, at 33 reset ends, and polls LINK_STATUS.
-  At no stages (seed 888) the UP_HELLO arrives in cycle h, running is high
-  from h+31, the copy runs to h+92 and DN_LAUNCH leaves in h+93, about 60
-  cycles late, at 12 of the 33 reset ends. At four stages (seed 889) every
-  point fails the same way. By our reading of the RTL the scheduler can
-  pick a cluster whose link is down after its reset, and launches to it
-  once the link is ready, with the copy still to be sent. An ABORT written
-  in that window would put DN_ABORT after its bound, which the test does
-  not drive. The mend belongs in tj_sched (check the link and the copy at
-  the launch) and needs a new layout of that block, so it is not made in
-  this version. tj_hub_link_chk's a_launch_second_cycle checks the launch
-  timing only for a current copy.
+``dv/tests/cases/known_failures.list`` lists no test.

@@ -415,8 +415,7 @@ and DN_RELEASE).
        after the copy's last beat, and running must not rise before that beat has left. Every
        DN_LAUNCH must leave no earlier than two cycles after a poll that saw running low, and no
        later than one cycle after the first poll that saw it high. An ABORT then ends the run,
-       which must end once with no power left. It runs at 0 and 4 stages. Both entries fail (see
-       the known issues).
+       which must end once with no power left. It runs at 0 and 4 stages.
    * - power_check
      - small_full
      - A launch injected behind the hub is reported by the check at the collars and by the hub.
