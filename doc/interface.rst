@@ -2128,9 +2128,12 @@ memories of type t.
    s + N_CLUSTERS + 9. Otherwise the launch or skip is in cycle
    s + N_CLUSTERS + 19 (21 cycles after s at 2 clusters, 51 at 32), and
    the next scan starts in the cycle after it. A cluster that becomes idle
-   after cycle s is therefore seen by the next scan at the earliest. Among
-   the clusters that take part, the first of these keys on which two
-   clusters differ decides:
+   after cycle s is therefore seen by the next scan at the earliest. A
+   launch is made only if the chosen cluster is still idle in the cycle
+   before it. Otherwise nothing launches, nothing pending or estimated
+   changes, and the next scan starts as it would after a launch. A skip
+   does not need the cluster to be idle then. Among the clusters that take
+   part, the first of these keys on which two clusters differ decides:
 
    - A cluster whose w exceeds BUDGET. That memory gets SKIPPED and nothing
      launches.
@@ -2627,11 +2630,10 @@ as follows.
 - ready follows the link state. It is low from reset until the first
   UP_READY with the current epoch, and again from an UP_HELLO on a ready link
   or an answer time-out until the next one.
-- running rises in the cycle after the launch of a group, so one cycle
-  before DN_LAUNCH's first beat is on link_dn_valid (see `Scheduler and
-  power`_). If the group's UP_DONE is
-  on link_up_valid in cycle a, running is low from cycle a+4. A lost link
-  also clears it.
+- running rises in the cycle after the launch of a group, so on a ready
+  link one cycle before DN_LAUNCH's first beat is on link_dn_valid (see
+  `Scheduler and power`_). If the group's UP_DONE is on link_up_valid in
+  cycle a, running is low from cycle a+4. A lost link also clears it.
 - fault is set by every case that records ERR_LINK in `Faults`_, by
   UP_HELLO on a ready link and by the answer time-out. Only a reset of the
   hub clears it.

@@ -69,8 +69,7 @@ module tj_hub_link_chk
   // launch is the scheduler's launch pulse (launch.launch). A launch on a
   // ready link finds the program copy current, and its DN_LAUNCH's first
   // beat leaves in the second cycle unless the link is lost in the first.
-  // A launch while the link
-  // is not ready is never sent.
+  // A launch while the link is not ready is never sent.
   a_launch_current :
   assert property (@(posedge clk) disable iff (!rst_n) launch && !lost |-> clean);
   a_launch_second_cycle :
