@@ -416,6 +416,24 @@ and DN_RELEASE).
        DN_LAUNCH must leave no earlier than two cycles after a poll that saw running low, and no
        later than one cycle after the first poll that saw it high. An ABORT then ends the run,
        which must end once with no power left. It runs at 0 and 4 stages.
+   * - abort_after_reset
+     - small_full
+     - Cluster 1 is reset alone for 1, 6 or 40 cycles while its first group and a group of cluster 0
+       run, each one memory of weight 10 under a budget of 20, so the cluster is idle with power to
+       spare once its link is back. LINK_STATUS[1] is read back to back from the UP_HELLO. ABORT is
+       written as soon as running rises again (22 consecutive reset ends per length), 30, 50 or 70
+       cycles after the UP_READY while the program copy is out (every reset end, at 1 and 40
+       cycles), or in every cycle from 92 to 130 after it, around the launch that follows the copy
+       (two reset ends, at 1 and 40 cycles). For the write completing in cycle t, every cluster with
+       a running group must get DN_ABORT after its DN_LAUNCH and by t+3, or by t+4 when the group
+       was launched in t. A launch is two cycles before its DN_LAUNCH, and one seen in LINK_STATUS
+       lies between the reads that saw running low and high. No DN_LAUNCH may leave after t+2 or
+       less than two cycles after the copy's last beat, running must not rise before that beat, and
+       no operation may reach a memory port after t + Sd + 9. The run must end once with
+       STATUS.done, no power left, ERR_LINK from the UP_HELLO and every enabled memory counted as
+       finished in its cluster's status word. The memory lost at the UP_HELLO must read NOT_TESTED,
+       a memory launched on the new link ABORTED, and a memory never launched ABORTED with every
+       other field zero. It runs at 0 and 4 stages.
    * - power_check
      - small_full
      - A launch injected behind the hub is reported by the check at the collars and by the hub.

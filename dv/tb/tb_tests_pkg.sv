@@ -39,6 +39,7 @@ package tb_tests_pkg;
 `include "tb_tests_payload.svh"
 `include "tb_tests_launch_keys.svh"
 `include "tb_tests_launch_reset.svh"
+`include "tb_tests_abort_after_reset.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -83,6 +84,8 @@ package tb_tests_pkg;
       test = create_launch_keys_test(name);
       if (test != null) return test;
       test = create_launch_reset_test(name);
+      if (test != null) return test;
+      test = create_abort_after_reset_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
