@@ -2763,10 +2763,11 @@ The abort travels to each cluster as DN_ABORT. If the ABORT write completes
 (PREADY high) in cycle t, DN_ABORT is on link_dn_valid of every cluster with
 a running group by cycle t+4 (t+3 unless the group was launched in cycle t).
 A DN_ABORT always follows its group's DN_LAUNCH. After a cluster reset the
-port sends the whole program first, and its cluster takes no launch until
-the copy has left, so DN_LAUNCH's first beat is on link_dn_valid in the
-second cycle after its launch and is never queued behind the copy when
-ABORT is written. With Sd stages on the
+port sends the whole program first once the link is ready, and from then
+its cluster takes no launch until the copy has left. A launch while the
+link is down is never sent (see `Scheduler and power`_). DN_LAUNCH's first
+beat is therefore on link_dn_valid in the second cycle after its launch and
+is never queued behind the copy when ABORT is written. With Sd stages on the
 cluster's downstream link, test operations continue on that cluster's cmd_o
 through cycle t+Sd+8 at most and none appears from cycle t+Sd+9 on (see
 `Cluster timing`_).
