@@ -141,7 +141,7 @@ Checks bounded or outside CI
   chip has these.
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
-  Both passed on fc15235, whose RTL is this version's. Yosys turns the
+  Both passed on 393c149, whose RTL is this version's. Yosys turns the
   loader's type map lookups into constant ROMs of up to 2,048 x 4 bits, so
   ``syn/block/config.mk`` raises the flow's RAM size limit to 8,192 bits.
   What the checks leave out:

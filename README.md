@@ -181,11 +181,11 @@ in each direction.
 | tj_cluster at 32 memories | no negative slack | 159,453 cells, +1,288 ps, hold +75 ps, on 00aeb65, whose cluster RTL differs from this version's only by a package function the cluster does not use (not repeated) | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 590,017 cells, +678 ps, hold +55 ps, on the RTL of 00aeb65 (not repeated) | `make synth-top` |
 | tj_sched alone at full size (32 x 32, every option on) | no negative slack | 97,501 cells, +718 ps (hold +74 ps), on a6ea297 (not repeated; at two clusters of four memories its generic netlist is this version's, by `make pnr-same-sched`) | `make synth-sched` |
-| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL, on fc15235, whose RTL is this version's | `make netlist-test` (outside CI) |
-| Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on fc15235, whose RTL is this version's | `make netlist-x` (outside CI) |
+| Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL, on 393c149, whose RTL is this version's | `make netlist-test` (outside CI) |
+| Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on 393c149, whose RTL is this version's | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine (the model is unchanged in this version) | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of af6d698) |
-| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of this version: tj_hub_link laid out on it, the other 19 laid out on a commit that `make pnr-same` shows to have it. make pnr as one command has not passed (see the known issues) | `make pnr-<block>`, `make pnr-same-<block>` |
+| Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of this version: tj_sched and tj_hub_link laid out on fd1c42c and the other 18 on older commits, each of which `make pnr-same` shows to have it. make pnr as one command has not passed (see the known issues) | `make pnr-<block>`, `make pnr-same-<block>` |
 | CI time on eight cores | about 30 minutes | not measured on this version; 37 min 32 s for a clean clone of f7efd09 (487 results, the full-size bench and the longer list of the build without options still in CI) on an otherwise idle machine (see the known issues) | `.ci/run` |
 | CI time on two cores | at most 90 minutes, with 15 minutes to spare | 72 min 21 s for a clean clone of af6d698 pinned to two cores with taskset on an otherwise idle machine, empty HOME, cold compiler cache; build folder at most 4.2 GB | `.ci/run` |
 | CI of this version | every check passes | 464 passed and 2 failed for a clean clone of af6d698 (the run of the row above); the two failures are the listed known failures launch_after_reset and launch_after_reset_s4, and the run exits 0 | `.ci/run` |
@@ -272,16 +272,16 @@ top-wiring-full pass on this version.
 | tj_diag | 2 clusters, 12 fakeram7_256x32 | BC | 5,186 | 4,673 | 42% | +1,730 | +1.1 | 0 | 3512083 | `make pnr` (pnr-diag) |
 | tj_tap | 2 clusters | WC | 4,980 | 737 | 43% | +1,465 | +30.4 | 0 | f996214 | `make pnr` (pnr-tap) |
 | tj_tap | 2 clusters | BC | 4,980 | 737 | 43% | +1,742 | +25.7 | 0 | f996214 | `make pnr` (pnr-tap) |
-| tj_sched | 2 clusters of 4 memories, flat | WC | 38,171 | 4,622 | 41% | +555 | +55.8 | 0 | 1a2df05 | `make pnr` (pnr-sched) |
-| tj_sched | 2 clusters of 4 memories, flat | BC | 38,171 | 4,622 | 41% | +1,374 | +39.7 | 0 | 1a2df05 | `make pnr` (pnr-sched) |
+| tj_sched | 2 clusters of 4 memories, flat | WC | 38,128 | 4,632 | 41% | +552 | +58.3 | 0 | fd1c42c | `make pnr` (pnr-sched) |
+| tj_sched | 2 clusters of 4 memories, flat | BC | 38,128 | 4,632 | 41% | +1,366 | +40.9 | 0 | fd1c42c | `make pnr` (pnr-sched) |
 | tj_sched_cmp | as built | WC | 5,869 | 639 | 41% | +816 | +27.7 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_cmp | as built | BC | 5,869 | 639 | 41% | +1,476 | +43.4 | 0 | 321f209 | `make pnr` (pnr-sched_cmp) |
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | WC | 7,989 | 922 | 42% | +937 | +45.0 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
 | tj_sched_scan | 2 clusters of 4 memories, empty type map | BC | 7,989 | 922 | 42% | +1,518 | +41.7 | 0 | d0bb004 | `make pnr` (pnr-sched_scan) |
 | tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | WC | 1,882 | 230 | 43% | +1,215 | +60.7 | 0 | c338020 | `make pnr` (pnr-hub_chain) |
 | tj_hub_chain with tj_hub_chain_mux | 4 memories per cluster | BC | 1,882 | 230 | 43% | +1,365 | +52.9 | 0 | c338020 | `make pnr` (pnr-hub_chain) |
-| tj_hub_link | as built | WC | 6,498 | 736 | 30% | +1,253 | +23.5 | 0 | 43ba213 | `make pnr` (pnr-hub_link) |
-| tj_hub_link | as built | BC | 6,498 | 736 | 30% | +1,649 | +46.8 | 0 | 43ba213 | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | WC | 6,520 | 738 | 30% | +1,183 | +28.9 | 0 | fd1c42c | `make pnr` (pnr-hub_link) |
+| tj_hub_link | as built | BC | 6,520 | 738 | 30% | +1,619 | +45.2 | 0 | fd1c42c | `make pnr` (pnr-hub_link) |
 | tj_fuse | 2 clusters of 4 memories | WC | 8,077 | 1,035 | 41% | +1,249 | +47.1 | 0 | cd35803 | `make pnr` (pnr-fuse) |
 | tj_fuse | 2 clusters of 4 memories | BC | 8,077 | 1,035 | 41% | +1,376 | +43.6 | 0 | cd35803 | `make pnr` (pnr-fuse) |
 | tj_boot | 2 clusters of 4 memories | WC | 27,218 | 3,422 | 40% | +527 | +55.3 | 0 | c338020 | `make pnr` (pnr-boot) |
