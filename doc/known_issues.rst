@@ -168,7 +168,8 @@ Checks bounded or outside CI
   laid out on, and make pnr-same shows the others have the same generic
   netlist on this version. make pnr as one command is a missed target (see
   below). The full-size figures of tj_cluster, tj_top and
-  tj_sched come from make synth only, on earlier RTL (see the README).
+  tj_sched come from make synth only, those of tj_cluster and tj_top on
+  earlier RTL (see the README).
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check

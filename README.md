@@ -180,7 +180,7 @@ in each direction.
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps, hold +100 ps | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,453 cells, +1,288 ps, hold +75 ps, on 00aeb65, whose cluster RTL differs from this version's only by a package function the cluster does not use (not repeated) | `make synth-cluster` |
 | tj_top at 32 clusters, every option on | no negative slack | 590,017 cells, +678 ps, hold +55 ps, on the RTL of 00aeb65 (not repeated) | `make synth-top` |
-| tj_sched alone at full size (32 x 32, every option on) | no negative slack | 97,501 cells, +718 ps (hold +74 ps), on a6ea297 (not repeated; at two clusters of four memories its generic netlist is this version's, by `make pnr-same-sched`) | `make synth-sched` |
+| tj_sched alone at full size (32 x 32, every option on) | no negative slack | 99,345 cells, +606 ps (hold +74 ps) | `make synth-sched` |
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL, on 393c149, whose RTL is this version's | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on 393c149, whose RTL is this version's | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine (the model is unchanged in this version) | `make model` (outside CI) |
