@@ -55,9 +55,9 @@ Checks bounded or outside CI
 - **Full-size configuration.** The 32 x 32 build with every option
   (fullsize_full) is not in CI. make boot-full runs boot_accept and
   boot_reset at 0, 2 and 4 link stages (``fullsize_full.boot.list``) and
-  is run on every release commit. On fc15235, whose RTL is this version's,
-  it built the bench in 503 s and passed all six tests in 1,378 s with six
-  jobs, the longest test (boot_reset at four stages) taking 876 s. The
+  is run on every release commit. On dad1437, whose RTL is this version's,
+  it built the bench in 538 s and passed all six tests in 1,212 s with four
+  jobs, the longest test (boot_reset at no stages) taking 597 s. The
   pre-build step verilates tj_cluster once, at 32 memories and with its
   bound checkers, as a Verilator library, and the bench links that one
   model at all 32 positions. The collars stay in the top-level model, and
