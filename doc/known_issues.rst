@@ -105,10 +105,9 @@ Checks bounded or outside CI
   and since its record is out of order again in the second load, that
   cluster fails the boot only after the second load.
 - **Sweep of abort offsets.** CI runs abort_estimate at every third offset.
-  make sweep runs every offset at two seeds outside CI. Its last run
-  passed at every offset from +2 to +91 cycles both ways at seeds 504 and
-  514, on a scheduler whose generic netlist is the present one (make
-  pnr-same-sched). It was not repeated on this version.
+  make sweep runs every offset at two seeds outside CI. On d857bcf, whose
+  RTL is this version's, it passed at every offset from +2 to +92 cycles
+  both ways at seeds 504 and 514 (211 s).
 - **Longest pause.** The top-level bench simulates about 3,900 cycles per
   CPU second, during a pause as elsewhere, so one pause of 2^24 - 1 cycles
   costs about 72 CPU minutes, and pause_max at the full count (four such
