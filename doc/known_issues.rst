@@ -181,9 +181,9 @@ Targets missed
   eight-core measurement, 37 min 32 s for f7efd09 on an otherwise idle
   machine, was made before the full-size bench left CI and the build
   without options lost 29 entries, and this version was not measured on
-  eight cores. On two cores, an otherwise idle machine gave 72 min 21 s
-  for af6d698 (464 passed, 2 listed known failures), inside the 90
-  minutes with 17 min 39 s to spare.
+  eight cores. On two cores, pinned with taskset while other runs used
+  the other six, dad1437 took 71 min 36 s (468 passed, none failed),
+  inside the 90 minutes with 18 min 24 s to spare.
 
 - **make pnr as one command.** Every block passes make pnr-<block> on its
   own (the README's layout table), but make pnr has not passed as one
