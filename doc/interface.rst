@@ -664,8 +664,8 @@ three section ranges. The hub sends an element, background or the section
 ranges after each register write that changes them, and the whole program
 after every DN_SYNC that completes. The scheduler launches to a cluster
 only once every change has been sent to it, so the cluster's copy equals
-the hub's before any launch. The program is locked during a run, so the copies cannot change
-while groups run.
+the hub's before any launch. The program is locked during a run, so the
+copies cannot change while groups run.
 
 Chain stream
 ~~~~~~~~~~~~
@@ -2072,14 +2072,14 @@ With DIAG set only one memory runs at a time in the whole system, so failing
 words reach the log in march order. The run is done when nothing is pending
 and every cluster is idle.
 
-A launch goes to the cluster's link port. The scheduler launches to a
-cluster only if, in the cycle before the launch, the cluster had no group
-outstanding and either its program copy was current or its link was down
-and the port was not taking UP_READY. A cluster whose copy is still being sent, after a program write or a link
-start, takes no launch, and the scheduler scans again. On a ready link
-DN_LAUNCH's first beat is therefore on link_dn_valid in the second cycle
-after the launch (see `Requests and answers`_). The group is done when its
-UP_DONE arrives at the port.
+A launch goes to the cluster's link port. A cluster is idle when it has no
+group outstanding and either its program copy is current or its link is
+down, except in the cycle in which the port takes UP_READY. A cluster whose
+copy is still being sent, after a program write or a link start, is not
+idle and takes no launch (see `Launch policy`_). On a ready link DN_LAUNCH's
+first beat is therefore on link_dn_valid in the second cycle after the
+launch (see `Requests and answers`_). The group is done when its UP_DONE
+arrives at the port.
 
 POWER counts a group's weight from the cycle after its launch, which is
 before DN_LAUNCH leaves the hub. If UP_DONE is on link_up_valid in cycle a,
