@@ -118,26 +118,11 @@ Checks bounded or outside CI
   run. Only it reaches the saturated estimate and the top bits of the
   pause counter.
 - **Acceptance runs.** make accept runs outside CI, 2,000 seeded chips in
-  each build. Its last run was on the RTL of 00aeb65: in the build without
-  TAP, fuses and diagnosis every verdict of the 2,000 chips agreed with the
-  model and the solver, and in the fuse build every verdict agreed and
-  1,558 passes were programmed, decoded to the model's records and
-  rebooted with every re-test passing. It was not repeated on this
-  version, whose RTL differs from 00aeb65 in the fuse controller's commit
-  window, the hub's chain owner mux and link port, the REGACC window, the
-  wiring of the open-chain flags, the place of first_set, the loader's
-  watch of link restarts, the zero payload of DN_ABORT, DN_CLEAR and
-  DN_RELEASE, the marker index of the boot load, the link port's send
-  order (DN_LAUNCH now goes ahead of DN_RESULT, DN_CHAIN and DN_RELEASE),
-  and the scheduler's scan, which now judges every cluster on the state at
-  its start and waits for the work left before the first scan of a run.
-  The scan change can move which cluster a group goes to and when, which
-  changes no verdict by the specification but changes the order of each
-  chip's groups. The send order moves a RESULT read or a RELEASE that
-  meets a launch by up to two cycles, and no verdict depends on that. The other
-  changes act only on a link restart, a clk reset or a link epoch other
-  than 0 (REGACC's BUSY stays set one tck cycle longer), and no acceptance
-  chip has these.
+  each build. On d857bcf, whose RTL is this version's, every verdict of
+  the 2,000 chips of the build without TAP, fuses and diagnosis agreed
+  with the model and the solver, and in the fuse build every verdict
+  agreed and 1,558 passes were programmed, decoded to the model's records
+  and rebooted with every re-test passing (4,094 s with six jobs).
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
   Both passed on 393c149, whose RTL is this version's. Yosys turns the

@@ -172,7 +172,7 @@ in each direction.
 | Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,554 to 5,550, 2,562 to 5,558 and 2,570 to 5,566 cycles at 0, 2 and 4 stages, and 2,784 to 5,794 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,272, 3,258 and 3,320 cycles at 0, 2 and 4 stages | `make test` (unit_boot budget cases), `make boot-full` (boot_accept) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,316 cycles | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
-| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: all 2,000 chips, 0 disagreements, 1,558 fuse passes programmed, decoded and rebooted with every check passing; both on the RTL of 00aeb65 (not repeated, see the known issues) | `make accept` |
+| Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: all 2,000 chips, 0 disagreements, 1,558 fuse passes programmed, decoded and rebooted with every check passing | `make accept` |
 | Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,693 of 4,709), 98.2% of branches (1,986 of 2,023) | `make coverage` (in the `.ci/run` of dad1437) |
 | Test plan cover points | every point hit | 152 of 152 | `make coverage` (in the `.ci/run` of dad1437) |
 | Formal proofs | every property proved | all 19 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of dad1437) |
