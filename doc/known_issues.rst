@@ -162,14 +162,6 @@ Checks bounded or outside CI
 Targets missed
 --------------
 
-- **CI time on eight cores.** The aim is about 30 minutes. The last
-  eight-core measurement, 37 min 32 s for f7efd09 on an otherwise idle
-  machine, was made before the full-size bench left CI and the build
-  without options lost 29 entries, and this version was not measured on
-  eight cores. On two cores, pinned with taskset while other runs used
-  the other six, dad1437 took 71 min 36 s (468 passed, none failed),
-  inside the 90 minutes with 18 min 24 s to spare.
-
 - **make pnr as one command.** Every block passes make pnr-<block> on its
   own (the README's layout table), but make pnr has not passed as one
   command. Under make -j the flow's own make looked for SDC files that its

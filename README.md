@@ -186,7 +186,7 @@ in each direction.
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine (the model is unchanged in this version) | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of dad1437) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of this version: tj_sched and tj_hub_link laid out on fd1c42c and the other 18 on older commits, each of which `make pnr-same` shows to have it. make pnr as one command has not passed (see the known issues) | `make pnr-<block>`, `make pnr-same-<block>` |
-| CI time on eight cores | about 30 minutes | not measured on this version; 37 min 32 s for a clean clone of f7efd09 (487 results, the full-size bench and the longer list of the build without options still in CI) on an otherwise idle machine (see the known issues) | `.ci/run` |
+| CI time on eight cores | about 30 minutes | 19 min 47 s for a clean clone of ba0b0ec (468 passed, 0 failed, exit 0; its code and tests are dad1437's), empty HOME, cold compiler cache, with two acceptance simulations still running for its first nine minutes | `.ci/run` |
 | CI time on two cores | at most 90 minutes, with 15 minutes to spare | 71 min 36 s for a clean clone of dad1437 pinned to two cores with taskset, empty HOME, cold compiler cache, while make boot-full, make sweep and make accept ran on the other six cores; build folder 4.1 GB at the end of the run | `.ci/run` |
 | CI of this version | every check passes | 468 passed and 0 failed for a clean clone of dad1437 (the run of the row above), and the run exits 0 | `.ci/run` |
 
