@@ -371,11 +371,14 @@ reset during shifting followed by a reboot. The faults are below.
        The Abort section promises it by t+4 (R+15), and its cmd_o bound of
        t+Sd+9 rests on that.
      - specification
-     - The design never queues a launch behind the copy. The port takes
-       no launch for a cluster until its program copy has left, so the
-       launch in R+10 cannot happen, and the Abort section now says so.
+     - The design never queues a launch behind the copy. The scheduler
+       launches only to a cluster whose port was idle in the cycle before,
+       and a port is not idle while its program copy is on the link, so the
+       launch in R+10 cannot happen. The Abort and Scheduler and power
+       sections say so.
      - abort_after_copy (the launch waits for the copy, DN_ABORT by t+4,
-       no operation after t+Sd+9)
+       no operation after t+Sd+9), launch_after_reset and
+       abort_after_reset (the same after a cluster reset alone)
    * - AR-2
      - Cluster 1 is held in reset from before its group's launch, as in
        abort_held_bound. DN_ABORT is on link_dn_valid in cycle s, and
