@@ -320,6 +320,14 @@ Weaknesses found by reasoning
   answer time-out, by meet_reset_launch. A RESULT read taken while the
   group's UP_DONE is already owed, whose wait the owed time shortens (the
   specification's wait-state table), is not driven by any test either.
+  A launch in the cycle in which the port takes UP_READY, which the
+  Scheduler and power section counts as a launch while the link is down,
+  is reached by no test either (a probe of launch_after_reset,
+  abort_after_reset, meet_diag and meet_reset_launch found launches while
+  the link was down only in meet_reset_launch, none of them in that
+  cycle).
+  tj_hub_link_chk's a_launch_current and a_launch_down_unsent watch that
+  cycle in every simulation.
 
 - **Longest RELEASE wait.** The Control section gives the latest cycle at
   which the collars leave the busy state after RELEASE as t+Sd+M+7, for an
