@@ -23,7 +23,6 @@ class test_abort_after_reset extends tb_race_test;
   localparam int WEIGHT = 10;  // every member's type
   localparam int LAUNCH_LEAD = 2;  // launch to DN_LAUNCH's first beat
   localparam int ABORT_LEAD = 3;  // t to the latest DN_ABORT, one more after a launch in t
-  localparam int STOP_LEAD = 9;  // t to the last memory port operation, plus Sd
   localparam int RESET_AFTER = 60;  // first DN_LAUNCH to the earliest reset end
   localparam int WINDOW = 600;  // reset end to the latest ABORT
   localparam int END_LIMIT = 20_000;
@@ -360,17 +359,6 @@ class test_abort_after_reset extends tb_race_test;
                 rel(abort_at, written), rel(last_beat, written)));
     end
   endfunction
-
-  // No operation reaches a memory port after t + Sd + 9, one cycle after cmd_o.
-  task check_operations(longint unsigned written, string label);
-    foreach (members[k]) begin
-      tb_sram sram = srams[members[k]];
-      longint unsigned last = written + longint'(env.stages_down(members[k] / MAX_MEMS) + STOP_LEAD);
-      if (sram.ops.size() != 0 && sram.ops[$].cycle > last)
-        env.fail($sformatf("%s: memory %s operation at the port in t%s, last allowed t+%0d", label,
-                           tb_scoreboard::mem_name(members[k]), rel(sram.ops[$].cycle, written), last - written));
-    end
-  endtask
 
   // VERDICTS
   // Cluster 1's reset clears its records, so the memory of the group lost at the UP_HELLO reads

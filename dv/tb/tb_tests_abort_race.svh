@@ -38,6 +38,18 @@ class tb_race_test extends tb_test;
   int length_slack = 0;  // cycles a restarted run may differ from its run from idle
   int members[$];  // every memory used by a configuration
 
+  localparam int STOP_LEAD = 9;  // ABORT write to the last memory port operation, plus Sd
+
+  // No operation reaches a memory port after t + Sd + 9, one cycle after cmd_o.
+  task check_operations(longint unsigned written, string label);
+    foreach (srams[num]) begin
+      longint unsigned last = written + longint'(env.stages_down(num / MAX_MEMS) + STOP_LEAD);
+      if (srams[num].ops.size() != 0 && srams[num].ops[$].cycle > last)
+        env.fail($sformatf("%s: memory %s operation at the port in t+%0d, last allowed t+%0d", label,
+                           tb_scoreboard::mem_name(num), srams[num].ops[$].cycle - written, last - written));
+    end
+  endtask
+
   // IRQ MONITOR
   task watch_irq();
     bit was_high = 0;

@@ -18,7 +18,6 @@ class test_abort_release extends tb_race_test;
   localparam int RELEASE_LEAD = 2;  // RELEASE write to DN_RELEASE on a port with nothing else due
   localparam int COLLAR_LEAD = 4;  // DN_RELEASE on the pins to the collars' release, plus Sd
   localparam int RELEASE_LATEST = 7;  // RELEASE write to the latest release, plus Sd and M
-  localparam int STOP_LEAD = 9;  // ABORT write to the last memory port operation, plus Sd
   localparam int END_LIMIT = 20_000;
 
   // PIN MONITOR
@@ -370,19 +369,6 @@ class test_abort_release extends tb_race_test;
     down_op_e name = down_op_e'(op);
     return op inside {[int'(DN_SYNC) : int'(DN_RELEASE)]} ? name.name() : $sformatf("op%0d", op);
   endfunction
-
-  // No operation reaches a memory port after t + Sd + 9, one cycle after cmd_o.
-  task check_operations(longint unsigned written, string label);
-    for (int c = 0; c < N_CLUSTERS; c++)
-      for (int m = 0; m < N_MEMS; m++) begin
-        tb_sram sram = srams[tb_env::number(c, m)];
-        longint unsigned last = written + longint'(env.stages_down(c) + STOP_LEAD);
-        if (sram.ops.size() != 0 && sram.ops[$].cycle > last)
-          env.fail($sformatf("%s: memory %s operation at the port in t+%0d, last allowed t+%0d", label,
-                             tb_scoreboard::mem_name(tb_env::number(c, m)), sram.ops[$].cycle - written,
-                             last - written));
-      end
-  endtask
 
   // The swept group, when launched, is stopped long before its end step.
   task check_swept_group(tb_launch_t aim, longint unsigned started, longint unsigned written, string label);
