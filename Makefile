@@ -223,7 +223,9 @@ $(addprefix top-wiring-,$(BUILDS)): top-wiring-%:
 	  -G N_MEMS=4 $(SLANGP_$*) -f $(RTL_F_$*) $(MACROS_$*); hierarchy -top tj_top; proc; opt_clean; \
 	  select -assert-none tj_top/t:\$$*"
 .PHONY: $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix pnr-same-,$(PNR_BLOCKS)) $(addprefix top-wiring-,$(BUILDS))
-pnr: $(addprefix top-wiring-,$(BUILDS)) $(addprefix pnr-,$(PNR_BLOCKS))
+# The longest layouts come first, so that under make -j a short one is the last to finish.
+PNR_FIRST := boot sched bira cluster_flat
+pnr: $(addprefix top-wiring-,$(BUILDS)) $(addprefix pnr-,$(PNR_FIRST) $(filter-out $(PNR_FIRST),$(PNR_BLOCKS)))
 	$(PYTHON) syn/pnr_report.py $(abspath $(BUILD))/pnr $(PNR_BLOCKS)
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
 	TJ_AS_MACRO=$(if $(filter $*,$(PNR_AS_MACRO)),1,0) \
