@@ -3664,11 +3664,11 @@ DN_RELEASE for every cluster that has not failed and then waits as
 `Chains and links`_ describes. Its done output, which sets repair_done,
 rises in the cycle in which the last DN_RELEASE of the boot is on
 link_dn_valid, or in the cycle after the last link it waits for is lost,
-and two cycles after the request when it requests none. On an idle port a
-DN_RELEASE is on link_dn_valid two cycles after its request. repair_done
-must rise within 6,000
-cycles of reset release with 1,024 memories and 150 records, for every
-layout of types and records.
+and two cycles after the request when it requests none. repair_done is
+high from the cycle after done rises. On an idle port a DN_RELEASE is on
+link_dn_valid two cycles after its request. repair_done must rise within
+6,000 cycles of reset release with 1,024 memories and 150 records, for
+every layout of types and records.
 
 Walk and records
 ^^^^^^^^^^^^^^^^
