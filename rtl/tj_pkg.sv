@@ -21,6 +21,7 @@ package tj_pkg;
   localparam int TILE_W = 32;
   localparam int MAX_SPARE_ROWS = 4;
   localparam int MAX_SPARE_COLS = 2;
+  localparam int MAX_ROW_SEG_BITS = 2;  // up to four row segments per spare row
   localparam int SPARES = MAX_SPARE_ROWS + MAX_SPARE_COLS;
   localparam int LAT_W = 2;
   localparam int MIN_ADDR_BITS = 8;
@@ -74,6 +75,7 @@ package tj_pkg;
 
   // TYPE TABLE ENTRY
   typedef struct packed {
+    logic [1:0]          row_seg_bits;  // log2 of the row segments of a spare row
     logic [WEIGHT_W-1:0] weight;
     logic [ROW_W-1:0]    row_key;
     logic                col_high;  // column-select bits above the row bits
@@ -95,6 +97,7 @@ package tj_pkg;
 
   localparam type_entry_t [TYPES-1:0] DEFAULT_TYPE_RESET = '{
       0: '{
+          row_seg_bits: 2'd0,
           weight: 8'd10,
           row_key: 11'h000,
           col_high: 1'b0,
@@ -106,6 +109,7 @@ package tj_pkg;
           addr_bits: 4'd8
       },
       1: '{
+          row_seg_bits: 2'd0,
           weight: 8'd8,
           row_key: 11'h015,
           col_high: 1'b0,
@@ -117,6 +121,7 @@ package tj_pkg;
           addr_bits: 4'd10
       },
       2: '{
+          row_seg_bits: 2'd0,
           weight: 8'd12,
           row_key: 11'h005,
           col_high: 1'b1,
@@ -134,13 +139,23 @@ package tj_pkg;
     return entry.addr_bits - 4'(entry.col_bits);
   endfunction
 
+  // A line is a port row followed by its row segment bits, at most ROW_W bits
+  // for a legal entry.
+  function automatic logic [3:0] line_bits_of(type_entry_t entry);
+    return row_bits_of(entry) + 4'(entry.row_seg_bits);
+  endfunction
+
+  // Chain entry of one spare row element: enable and line
+  function automatic logic [3:0] row_entry_w_of(type_entry_t entry);
+    return line_bits_of(entry) + 4'd1;
+  endfunction
+
   // A memory with no spares keeps a one-bit pad segment, so every collar's
   // chain output is a flop.
   function automatic logic [SEG_LEN_W-1:0] seg_len_of(type_entry_t entry);
-    logic [SEG_LEN_W-1:0] row_entry;
     logic [SEG_LEN_W-1:0] length;
-    row_entry = SEG_LEN_W'(row_bits_of(entry)) + SEG_LEN_W'(1);
-    length = SEG_LEN_W'(entry.spare_rows) * row_entry + SEG_LEN_W'(entry.spare_cols) * SEG_LEN_W'(COL_ENTRY_W);
+    length = SEG_LEN_W'(entry.spare_rows) * SEG_LEN_W'(row_entry_w_of(entry)) +
+        SEG_LEN_W'(entry.spare_cols) * SEG_LEN_W'(COL_ENTRY_W);
     return length == '0 ? SEG_LEN_W'(1) : length;
   endfunction
 
@@ -169,6 +184,11 @@ package tj_pkg;
     ok &= entry.latency != 2'd0;
     ok &= entry.spare_rows <= 3'(MAX_SPARE_ROWS);
     ok &= entry.spare_cols <= 2'(MAX_SPARE_COLS);
+
+    // every row segment at least four column positions, whole spare rows only
+    ok &= entry.row_seg_bits <= 2'(MAX_ROW_SEG_BITS);
+    ok &= entry.row_seg_bits == 2'd0 || 3'(entry.row_seg_bits) <= entry.col_bits - 3'd2;
+    ok &= (entry.spare_rows & ~(3'd7 << entry.row_seg_bits)) == 3'd0;
     return ok;
   endfunction
 
