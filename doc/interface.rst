@@ -520,11 +520,11 @@ dn_bg_t                 [36]       invert on odd columns, BG_FLAGS bit 1
 dn_sections_t 30        [9:0]      SPARE section, first in [4:0], last in [9:5]
 dn_sections_t           [19:10]    ARRAY section, the same way
 dn_sections_t           [29:20]    VERIFY section, the same way
-dn_launch_t   71        [3:0]      lane_valid, bit k for lane k
+dn_launch_t   73        [3:0]      lane_valid, bit k for lane k
 dn_launch_t             [23:4]     lane_mem, lane k in [4+5k +: 5]
 dn_launch_t             [28:24]    phases SPARE, ARRAY, REPAIR, VERIFY and DIAG
                                    from bit 24, as CTRL[12:8]
-dn_launch_t             [70:29]    type entry of the group (type_entry_t, see
+dn_launch_t             [72:29]    type entry of the group (type_entry_t, see
                                    `Memory types`_)
 dn_mark_t     8         [4:0]      mem, the memory index
 dn_mark_t               [7:5]      verdict (see `Verdicts`_)
@@ -1027,7 +1027,11 @@ COL_BITS     2 to 4       log2 of the column mux
 LATENCY      1 to 3       Read latency of the memory in cycles
 SPARE_ROWS   0 to 4       Spare rows (Rs)
 SPARE_COLS   0 to 2       Spare columns (Cs)
+ROW_SEG_BITS 0 to 2       log2 of the row segments of a spare row (S)
 ============ ============ ===================================================
+
+With ROW_SEG_BITS above zero, S must be at most 2^COL_BITS / 4 and
+SPARE_ROWS a multiple of S (see `Row segments`_).
 
 Ports
 ~~~~~
@@ -1140,7 +1144,7 @@ Every port is synchronous to clk. W is WIDTH and A is ADDR_BITS.
      - out
      - 4 x 11
      - 0
-     - Spare row addresses (row field of the port address)
+     - Spare row element lines (see `Row segments`_)
    * - mem_rc_en_o
      - out
      - 2
@@ -1159,9 +1163,9 @@ with an index at or above SPARE_ROWS or SPARE_COLS are never enabled.
 
 The collar also behaves as follows:
 
-- A spare row address keeps only the rb = ADDR_BITS - COL_BITS row bits.
-  MG_WRITE drops the higher bits of mg_addr, and MG_READ and mem_rr_addr_o
-  return them as zero.
+- A spare row address is a line of rb + ROW_SEG_BITS bits, with
+  rb = ADDR_BITS - COL_BITS. MG_WRITE drops the higher bits of mg_addr, and
+  MG_READ and mem_rr_addr_o return them as zero.
 - func_busy_o and mem_ce_o follow rst_n without a register. In every cycle
   in which rst_n is low, the first one included, func_busy_o is high and
   mem_ce_o is low, so the memory port is idle throughout reset. The other
@@ -1191,13 +1195,16 @@ latency      Read latency in cycles                  1 to 3
 spare_rows   Spare rows, Rs                          0 to 4
 spare_cols   Spare columns, Cs                       0 to 2
 col_high     Column-select bits above the row bits   0 or 1
+row_seg_bits log2 of row segments per spare row (S)  0 to 2
 row_key      XOR key on the row bits                 any
 weight       Power weight                            0 to 255
 ============ ======================================= ===========
 
 The row bits are rb = addr_bits - col_bits, so a type has 2^rb rows (16 to
-2,048). An entry outside the legal ranges is invalid. Only the low rb bits of
-row_key are used.
+2,048). An entry outside the legal ranges is invalid, and so is an entry
+with row segments unless S <= M/4 and Rs is a multiple of S. Only the low
+rb bits of row_key are used. An entry with row_seg_bits zero has no row
+segments and behaves as in a build without the field.
 
 Two registers hold an entry. Bits not listed read zero and ignore writes.
 
@@ -1210,15 +1217,16 @@ TYPE_GEOM  [14:12]   col_bits
 TYPE_GEOM  [17:16]   latency
 TYPE_GEOM  [22:20]   spare_rows
 TYPE_GEOM  [25:24]   spare_cols
+TYPE_GEOM  [27:26]   row_seg_bits
 TYPE_GEOM  [28]      col_high
 TYPE_AUX   [10:0]    row_key
 TYPE_AUX   [23:16]   weight
 ========== ========= ============
 
-The packed form (tj_pkg::type_entry_t, 42 bits, used by TYPE_RESET) is, from
+The packed form (tj_pkg::type_entry_t, 44 bits, used by TYPE_RESET) is, from
 bit 0: addr_bits [3:0], width [11:4], col_bits [14:12], latency [16:15],
-spare_rows [19:17], spare_cols [21:20], col_high [22], row_key [33:23] and
-weight [41:34].
+spare_rows [19:17], spare_cols [21:20], col_high [22], row_key [33:23],
+weight [41:34] and row_seg_bits [43:42].
 
 
 Addresses and the physical walk
@@ -1226,8 +1234,9 @@ Addresses and the physical walk
 
 A port address a has addr_bits bits. With col_high = 0 it is {port_row, col},
 and with col_high = 1 it is {col, port_row}, where col has col_bits bits and
-port_row has rb bits. The row field used on the repair port, in the analyzer,
-in the chain and in fuse records is always port_row.
+port_row has rb bits. The repair port, the analyzer, the chain and fuse
+records use the word's line (see `Row segments`_), which is port_row for a
+type without row segments.
 
 The memory stores cells physically. Physical row = port_row XOR (row_key
 masked to rb bits), and physical column = col. Faults are injected at
@@ -1235,9 +1244,34 @@ physical cells.
 
 The march engine walks physical counters (row, col) with row in 0 to R-1 and
 col in 0 to M-1, where M = 2^col_bits. Normally R = 2^rb and port_row = row
-XOR key. In a spare-row pass R = Rs and port_row = row, so the key is
-bypassed and the pass reaches port rows 0 to Rs-1, which are the rows the
-spare rows replace in that mode.
+XOR key. In a spare-row pass R = Rs/S and port_row = row, so the key is
+bypassed and the pass reaches port rows 0 to Rs/S-1, whose lines 0 to Rs-1
+the spare row elements replace in that mode.
+
+Row segments
+------------
+
+A type can split each of its spare rows into S = 2^row_seg_bits row
+segments, and each row segment is a repair element of its own. Row segment
+j of a port row holds the M/S column positions whose col field has j in its
+top row_seg_bits bits, every bit of each. A word therefore lies in exactly
+one line, {port_row, j} = port_row x S + j, which has rb + row_seg_bits
+bits, at most 11. For S = 1 the line is port_row.
+
+Rs counts elements. Element i is slot i mod S of physical spare row i / S,
+and slot k holds column positions k x M/S to (k+1) x M/S - 1 of that spare
+row. When element i replaces line {r, j}, column position j x M/S + t of
+port row r is supplied by position (i mod S) x M/S + t of physical spare
+row i / S. A defect along part of a row thus costs one element, and the
+other elements of that spare row stay usable on other lines. With S = 2 a
+type has Rs/2 physical spare rows and Rs elements, with S = 4 one physical
+spare row and four elements.
+
+Wherever this specification names a spare row's address, its enable or its
+index on the repair port, in the repair state, the chain, the analyzer,
+verify and fuse records, it means the element's line, enable and index. A
+fault that shows only when an element is used away from its own slot is a
+spare that fails only in use, so verify and retry handle it.
 
 
 March program
@@ -1369,7 +1403,7 @@ func_busy_o.
 rmode             Code  Spares enabled on the repair port
 ================= ===== ====================================================
 RMODE_OFF         0     None
-RMODE_ROW_MAP     1     Spare row i at row address i, for every i < Rs
+RMODE_ROW_MAP     1     Spare row element i at line i, for every i < Rs
 RMODE_COL_MAP     2     Spare column j at bit j, for every j < Cs
 RMODE_COMMITTED   3     Enabled spares whose committed flag is set
 RMODE_ACTIVE      4     Every enabled spare
@@ -1459,20 +1493,24 @@ The memory is a testbench model. The collar expects this behavior from it.
   edge. A read issued in cycle t (ce = 1, we = 0) gives rdata during cycle
   t + latency. A read of the address written in the previous cycle returns
   the new data.
-- Repair port: rr_en[3:0], rr_addr[3:0][10:0] (port_row), rc_en[1:0] and
-  rc_bit[1:0][7:0]. It is sampled with each access.
+- Repair port: rr_en[3:0], rr_addr[3:0][10:0] (element lines), rc_en[1:0]
+  and rc_bit[1:0][7:0]. It is sampled with each access.
 - Faults: stuck-at cells in the main array, the spare rows and the spare
   columns, row, column and cluster patterns, and faults that appear only
   while a spare is mapped to a given row or bit.
 
-Each access supplies cell (port_row, col, bit b) from exactly one place:
+The model lays out a physical row as its column positions side by side,
+with the bits of each position together, so a row segment is a contiguous
+part of the physical row. Each access supplies cell (port_row, col, bit b)
+from exactly one place:
 
 1. If an enabled spare column has bit index b, the highest-index such column
    supplies it. Spare column j holds one cell per physical row and column
    position.
-2. Otherwise, if an enabled spare row has address port_row, the
-   highest-index such row supplies it. Spare row i holds one cell per column
-   position and bit.
+2. Otherwise, if an enabled spare row element has the word's line, the
+   highest-index such element supplies it, from the position of its
+   physical spare row that `Row segments`_ gives. A physical spare row holds
+   one cell per column position and bit.
 3. Otherwise the main array cell (physical row, col, b) supplies it.
 
 The highest index wins so that a new spare can take over from a committed
@@ -1497,7 +1535,7 @@ follows. Spares at or above Rs or Cs read zero.
 ================ ================== ==========================================
 Field            Bits               Meaning
 ================ ================== ==========================================
-row_addr[i]      [11i+10:11i]       Row address of spare row i
+row_addr[i]      [11i+10:11i]       Line of spare row element i
 row_en           [47:44]            Spare row enables
 col_bit[j]       [48+8j+7:48+8j]    Bit index of spare column j
 col_en           [65:64]            Spare column enables
@@ -1527,9 +1565,9 @@ Repair chain
 Segments
 ~~~~~~~~
 
-A memory's segment has L = Rs*(1+rb) + Cs*9 bits, at most 66. Bit 0 leaves
-the collar first. From bit 0 the segment holds, for each spare row i in turn,
-its enable and then its rb address bits LSB first, and then, for each spare
+A memory's segment has L = Rs*(1+rb+row_seg_bits) + Cs*9 bits, at most 66.
+Bit 0 leaves the collar first. From bit 0 the segment holds, for each spare
+row element i in turn, its enable and then its line bits LSB first, and then, for each spare
 column j, its enable and its 8 bit-index bits LSB first.
 
 A type with no spares has a one-bit pad segment (L = 1). The pad flop
@@ -1782,8 +1820,10 @@ Analyzer
 
 The analyzer is fixed exactly, because a test compares its repairs with the
 model's. Each cluster has four analyzers (tj_bira), one per lane, and each
-takes one failing word (row r, failing-bit vector F) per cycle with no
-backpressure. The fault classes (single, sparse, must-repair), the rule that
+takes one failing word (line r, failing-bit vector F) per cycle with no
+backpressure. For a type with row segments, the rows and spare rows of this
+section are the lines and elements of `Row segments`_, and nothing else
+changes. The fault classes (single, sparse, must-repair), the rule that
 a fail already covered by a chosen spare is skipped, and the parallel
 sub-analyzers with one ordering of row and column spares each follow the
 survey *Built-in Repair Analysis* (section 1, RA, and section 3, Previous
@@ -1880,12 +1920,12 @@ Verify classification
 ~~~~~~~~~~~~~~~~~~~~~
 
 In the verify phase the analyzer is loaded with the active repair and only
-classifies. For each failing bit b of a word at row r:
+classifies. For each failing bit b of a word at line r:
 
 - If an enabled spare column holds b, the highest-index such column is a
   suspect.
-- Otherwise, if an enabled spare row holds r, the highest-index such row is
-  a suspect.
+- Otherwise, if an enabled spare row element holds line r, the
+  highest-index such element is a suspect.
 - Otherwise the bit is uncovered.
 
 The exhaustive solver of the testbench decides repairability from the
@@ -1902,7 +1942,8 @@ A group is up to four memories of one type in one cluster. The cluster's
 group sequencer runs the phases selected in CTRL.
 
 1. SPARE. If Rs > 0, the spare section runs with row_map set and rmode
-   RMODE_ROW_MAP, and a fail on port row i marks spare row i bad. If Cs > 0,
+   RMODE_ROW_MAP over port rows 0 to Rs/S-1, and a fail on line i marks
+   spare row element i bad, so one bad cell costs one element. If Cs > 0,
    the spare section runs again over every row with rmode RMODE_COL_MAP, and
    a fail on bit j marks spare column j bad. Only uncommitted spares are
    marked. The bad flags start clear at launch. Testing the spares before
@@ -2177,11 +2218,12 @@ columns, Rs spare rows and Cs spare columns, the estimate is::
                        + P(SPARE) + P(ARRAY) + P(VERIFY) + 32)
 
 where S, the spare operations, is O(SPARE) x N when Cs > 0, plus
-O(SPARE) x Rs x M when Rs > 0. The 32 cycles stand for a group's start,
+O(SPARE) x (Rs/S) x M when Rs > 0. The 32 cycles stand for a group's start,
 drain and result writes. These rules follow from the formula:
 
 - The spare section's operations count once for each spare pass that runs,
-  over N words for the column pass and over Rs x M words for the row pass.
+  over N words for the column pass and over (Rs/S) x M words for the row
+  pass.
   A type with no spare rows and no spare columns counts no spare
   operations.
 - Its pauses count once whenever SPARE is selected, for every type. A type
@@ -3366,7 +3408,7 @@ header  [31:30]    Zero
 record  [9:0]      Memory number, cluster in [9:5] and index in [4:0]
 record  [10]       1 = spare column, 0 = spare row
 record  [12:11]    Spare index
-record  [23:13]    Row address (port row field), or bit index in [20:13]
+record  [23:13]    Line of a spare row element, or bit index in [20:13]
 CRC     [15:0]     CRC-16 of the header and record bits
 ======= ========== ===========================================================
 
@@ -3381,8 +3423,9 @@ Within a pass the records are sorted by field offset and then by cluster.
 The field offset of a spare is the position of its enable bit in the data
 stream of its cluster's chain (see `Chain order`_). For a memory in slot s
 it is the sum of the segment lengths of slots 0 to s-1 of that cluster, plus
-i(1 + rb) for spare row i, or Rs(1 + rb) + 9j for spare column j. L, Rs and
-rb come from the type entry of the memory, and a memory without spares
+i(1 + rb + row_seg_bits) for spare row element i, or
+Rs(1 + rb + row_seg_bits) + 9j for spare column j. L, Rs, rb and
+row_seg_bits come from the type entry of the memory, and a memory without spares
 counts L = 1. Offsets are below 2,112, and no two spares have the same key.
 A boot load starts every chain in the same cycle and shifts it at one pace,
 so this is the order in which it needs the records. A record is written for
