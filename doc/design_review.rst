@@ -509,3 +509,73 @@ the read-out writing records in need order. The faults are below.
        clusters are released at once. Only a chain with a late record is
        loaded again, and the loader closes it without update first.
      - unit_boot stuck_enable, stuck_enable_high, paced
+
+Review of segmented spare rows
+------------------------------
+
+Row segments of spare rows (see the specification's Row segments) were
+reviewed by one engineer who saw only the requirements and the plan. The
+review worked a segmented memory from the spare test to the boot, a second
+pass over committed elements, S = 4 at mux 16 with both col_high settings,
+the smallest and largest types, verify-only failures and types without
+spares, and recomputed the line width, the chain lengths and the analyzer
+size. It found no serious fault. The minor cases below were settled in the
+plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - SR-1
+     - S = 2. Element 0 works in its own slot, but its remapped column
+       select is faulty. The spare test passes it, the analyzer places it
+       on line {10, 1}, verify fails, and retry marks it bad and uses
+       element 1. Element 0 is lost for the pass, so a second fault at
+       {20, 0} with no spare column left leaves the memory unrepairable.
+     - minor
+     - None. A fault that shows only away from an element's own slot is a
+       spare that fails only in use, and verify and retry handle it. The
+       solver sees the same good set.
+     - seg_remap
+   * - SR-2
+     - tj_fuse counts records from the chain stream and reads the pass
+       back. With the row entry width of a type without row segments it
+       misreads every field after the first row entry of an S > 1 memory,
+       and the boot loads wrong repairs.
+     - minor in the plan, data corruption if built
+     - The fuse encoder, record count and read-back, the loader's layout
+       and the hub's chain length all take the row entry width and the
+       segment length from the package functions row_entry_w_of and
+       seg_len_of.
+     - seg_fuse_boot
+   * - SR-3
+     - S stored as 1, 2 or 4 with 0 illegal, or fields moved, so that a
+       TYPE_RESET value or software written before the field existed
+       decodes wrongly or has every run refused.
+     - minor
+     - The field holds log2(S) in TYPE_GEOM bits that were unused before,
+       so zero is S = 1 and no field moves.
+     - seg_regs, and every earlier test unchanged
+   * - SR-4
+     - With the usual bit-interleaved column mux, a short physical defect
+       across three adjacent bits covers every column position, hits every
+       row segment and needs a whole spare row.
+     - minor
+     - The memory model lays out a row as column positions side by side,
+       with the bits of each position together, and the row-segment fault
+       class is defined that way. The specification states the limit for
+       bit-interleaved memories.
+     - seg_flow and random_chips on the seg bench, with the row-segment
+       fault class
+   * - SR-5
+     - "Segment" meant both a slice of a spare row and a collar's share of
+       the chain, next to chain budgets.
+     - minor
+     - Row segment names the slice and chain segment, or segment alone in
+       the Repair chain section, names the chain.
+     - none

@@ -1263,7 +1263,9 @@ and slot k holds column positions k x M/S to (k+1) x M/S - 1 of that spare
 row. When element i replaces line {r, j}, column position j x M/S + t of
 port row r is supplied by position (i mod S) x M/S + t of physical spare
 row i / S. A defect along part of a row thus costs one element, and the
-other elements of that spare row stay usable on other lines. With S = 2 a
+other elements of that spare row stay usable on other lines. A memory whose
+bits are interleaved across column positions gains from row segments only
+for defects that follow column positions. With S = 2 a
 type has Rs/2 physical spare rows and Rs elements, with S = 4 one physical
 spare row and four elements.
 
