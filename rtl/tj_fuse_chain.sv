@@ -40,7 +40,7 @@ module tj_fuse_chain
 );
 
   localparam int SLOT_W = MEM_IDX_W;
-  localparam int FIELD_W = ROW_ENTRY_MAX;  // enable and the widest address
+  localparam int FIELD_W = ROW_ENTRY_MAX;  // enable and the widest line
   localparam int FIELD_LEN_W = 4;
   localparam int SPARE_W = 3;
   localparam int PENDING_W = 5;  // a field and the marker, 28 shifts at most
@@ -87,20 +87,20 @@ module tj_fuse_chain
   // Registered every cycle. The table is locked during a pass.
   logic [TYPES-1:0][SEG_LEN_W-1:0] type_seg_q;
   logic [TYPES-1:0][2:0] type_rows_q;
-  logic [TYPES-1:0][3:0] type_rb_q;
+  logic [TYPES-1:0][FIELD_LEN_W-1:0] type_row_w_q;  // spare row entry, enable and line
   logic [TYPES-1:0][SPARE_W-1:0] type_spares_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       type_seg_q    <= '0;
       type_rows_q   <= '0;
-      type_rb_q     <= '0;
+      type_row_w_q  <= '0;
       type_spares_q <= '0;
     end else begin
       for (int t = 0; t < TYPES; t++) begin
         type_seg_q[t]    <= seg_len_of(type_table_i[t]);
         type_rows_q[t]   <= type_table_i[t].spare_rows;
-        type_rb_q[t]     <= row_bits_of(type_table_i[t]);
+        type_row_w_q[t]  <= row_entry_w_of(type_table_i[t]);
         type_spares_q[t] <= type_table_i[t].spare_rows + 3'(type_table_i[t].spare_cols);
       end
     end
@@ -119,7 +119,7 @@ module tj_fuse_chain
   logic         [N_CLUSTERS-1:0]                  walked_q;  // every field issued
   logic         [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] offset_q;  // stream position of the next field
   logic         [N_CLUSTERS-1:0][            2:0] slot_rows_q;
-  logic         [N_CLUSTERS-1:0][            3:0] slot_rb_q;
+  logic         [N_CLUSTERS-1:0][FIELD_LEN_W-1:0] slot_row_w_q;
   logic         [N_CLUSTERS-1:0][    SPARE_W-1:0] slot_spares_q;
 
   // field register
@@ -175,8 +175,7 @@ module tj_fuse_chain
       field_pad[c] = slot_spares_q[c] == '0;
       field_col[c] = spare_q[c] >= slot_rows_q[c];
       field_index[c] = field_col[c] ? 2'(spare_q[c] - slot_rows_q[c]) : 2'(spare_q[c]);
-      field_len[c]   = field_pad[c] ? FIELD_LEN_W'(1) : field_col[c] ? FIELD_LEN_W'(COL_ENTRY_W) :
-                                                                       slot_rb_q[c] + FIELD_LEN_W'(1);
+      field_len[c]   = field_pad[c] ? FIELD_LEN_W'(1) : field_col[c] ? FIELD_LEN_W'(COL_ENTRY_W) : slot_row_w_q[c];
       slot_last[c] = field_pad[c] || spare_q[c] + SPARE_W'(1) >= slot_spares_q[c];
     end
   end
@@ -295,7 +294,7 @@ module tj_fuse_chain
       walked_q      <= '0;
       offset_q      <= '0;
       slot_rows_q   <= '0;
-      slot_rb_q     <= '0;
+      slot_row_w_q  <= '0;
       slot_spares_q <= '0;
       held_q        <= '0;
       got_q         <= '0;
@@ -310,7 +309,7 @@ module tj_fuse_chain
     end else begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
         slot_rows_q[c]   <= type_rows_q[type_at(c, slot_q[c])];
-        slot_rb_q[c]     <= type_rb_q[type_at(c, slot_q[c])];
+        slot_row_w_q[c]  <= type_row_w_q[type_at(c, slot_q[c])];
         slot_spares_q[c] <= type_spares_q[type_at(c, slot_q[c])];
 
         if (state_q == CH_IDLE) begin

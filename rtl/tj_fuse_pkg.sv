@@ -28,7 +28,7 @@ package tj_fuse_pkg;
   localparam int ERR_COUNT_W = 16;
 
   typedef struct packed {
-    logic [ROW_W-1:0]     addr;     // row address, or the bit index in the low byte
+    logic [ROW_W-1:0]     addr;     // line, or the bit index in the low byte
     logic [1:0]           spare;
     logic                 col;
     logic [CLUSTER_W-1:0] cluster;
