@@ -45,7 +45,7 @@ module tj_boot_layout
     end else begin
       for (int t = 0; t < TYPES; t++) begin
         logic [4:0] row_entry;
-        row_entry = 5'(row_bits_of(type_table_i[t])) + 1'b1;
+        row_entry = 5'(row_entry_w_of(type_table_i[t]));
         type_len_q[t] <= seg_len_of(type_table_i[t]);
         geometry_q[t].col_base <= SEG_POS_W'(type_table_i[t].spare_rows) * SEG_POS_W'(row_entry);
         geometry_q[t].row_entry <= row_entry;

@@ -26,7 +26,7 @@ package tj_boot_pkg;
   localparam logic [15:0] CRC_POLY = 16'h1021;
 
   typedef struct packed {
-    logic [ROW_W-1:0]     addr;     // row address, or bit index in [7:0]
+    logic [ROW_W-1:0]     addr;     // line, or bit index in [7:0]
     logic [1:0]           spare;
     logic                 col;
     logic [CLUSTER_W-1:0] cluster;
@@ -68,12 +68,12 @@ package tj_boot_pkg;
   typedef struct packed {
     logic [MEM_IDX_W-1:0] mem;
     logic [FIELD_W-1:0]   field;
-    logic [ROW_W-1:0]     value;  // row address, or bit index in [7:0]
+    logic [ROW_W-1:0]     value;  // line, or bit index in [7:0]
   } armed_t;
 
   typedef struct packed {
     logic [SEG_POS_W-1:0] col_base;   // position of column field 0
-    logic [4:0]           row_entry;  // enable and row bits
+    logic [4:0]           row_entry;  // enable and line bits
     logic [2:0]           rows;
     logic [1:0]           cols;
   } geometry_t;
