@@ -2,30 +2,37 @@
 module tj_boot_chk
   import tj_pkg::*;
 #(
-    parameter int N_CLUSTERS = 2
+    parameter int N_CLUSTERS = 2,
+    parameter int N_MEMS = 4,
+    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = '0
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         fuse_req,
-    input logic                         fuse_busy,
-    input logic                         fuse_ack,
-    input logic                         busy_o,
-    input logic                         done_o,
-    input link_chain_e [N_CLUSTERS-1:0] command,
-    input logic                         retry_q,
-    input logic                         started,
-    input logic        [N_CLUSTERS-1:0] late,
-    input logic        [N_CLUSTERS-1:0] link_ready,
-    input logic        [N_CLUSTERS-1:0] cmd_req,
-    input logic        [N_CLUSTERS-1:0] cmd_busy,
-    input logic        [N_CLUSTERS-1:0] cmd_ack,
-    input logic        [N_CLUSTERS-1:0] cmd_refused,
-    input logic        [N_CLUSTERS-1:0] cmd_marker_ok,
-    input logic        [N_CLUSTERS-1:0] release_req,
-    input logic        [N_CLUSTERS-1:0] release_sent,
-    input logic        [N_CLUSTERS-1:0] chain_err,
-    input logic        [N_CLUSTERS-1:0] shift,
-    input logic        [N_CLUSTERS-1:0] shift_data
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          fuse_req,
+    input logic                                          fuse_busy,
+    input logic                                          fuse_ack,
+    input logic                                          busy_o,
+    input logic                                          done_o,
+    input link_chain_e [N_CLUSTERS-1:0]                  command,
+    input logic                                          retry_q,
+    input logic                                          started,
+    input logic        [N_CLUSTERS-1:0]                  late,
+    input logic        [N_CLUSTERS-1:0]                  link_ready,
+    input logic        [N_CLUSTERS-1:0]                  cmd_req,
+    input logic        [N_CLUSTERS-1:0]                  cmd_busy,
+    input logic        [N_CLUSTERS-1:0]                  cmd_ack,
+    input logic        [N_CLUSTERS-1:0]                  cmd_refused,
+    input logic        [N_CLUSTERS-1:0]                  cmd_marker_ok,
+    input logic        [N_CLUSTERS-1:0]                  release_req,
+    input logic        [N_CLUSTERS-1:0]                  release_sent,
+    input logic        [N_CLUSTERS-1:0]                  chain_err,
+    input logic        [N_CLUSTERS-1:0]                  shift,
+    input logic        [N_CLUSTERS-1:0]                  shift_data,
+    // Only the geometry fields of the table are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input type_entry_t [     TYPES-1:0]                  type_table_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] chain_len
 );
 
   // PORT VIEW
@@ -165,6 +172,53 @@ module tj_boot_chk
     assert property (@(posedge clk) disable iff (!rst_n) shift[c] && paced_q[c] |-> !retry_q);
   end
 
+  // CHAIN LENGTH
+  // Written out from the row entry width 1 + rb + row_seg_bits rather than
+  // taken from the package, so a layout that still counts rb + 1 is caught.
+  function automatic int own_chain_len(int cluster);
+    int total = 0;
+    for (int m = 0; m < N_MEMS; m++) begin
+      logic [TYPE_W-1:0] mem_type;
+      int segment;
+      mem_type = TYPE_MAP[(cluster*MAX_MEMS+m)*TYPE_W+:TYPE_W];
+      segment = int'(type_table_i[mem_type].spare_rows) * (1 + int'(type_table_i[mem_type].addr_bits) -
+          int'(type_table_i[mem_type].col_bits) + int'(type_table_i[mem_type].row_seg_bits)) +
+          int'(type_table_i[mem_type].spare_cols) * COL_ENTRY_W;
+      total += segment == 0 ? 1 : segment;
+    end
+    return total;
+  endfunction
+
+  // shifts since the last command, marker included
+  logic [N_CLUSTERS-1:0][CHAIN_LEN_W:0] shifts_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (!rst_n || cmd_req[c]) begin
+        shifts_q[c] <= '0;
+      end else if (shift[c]) begin
+        shifts_q[c] <= shifts_q[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_length
+    a_open_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_req[c] && command[c] inside {LCH_OPEN, LCH_OPEN_PACED}
+        |-> int'(chain_len[c]) == own_chain_len(c))
+    else $error("tj_boot_chk: cluster %0d opened with length %0d, its types give %0d", c, chain_len[c],
+                own_chain_len(c));
+
+    // Every field of the walk has the width the length counts.
+    a_update_shifts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_req[c] && command[c] == LCH_UPDATE && open_q[c]
+        |-> int'(shifts_q[c]) == MARKER_W + int'(chain_len[c]))
+    else $error("tj_boot_chk: cluster %0d updated after %0d shifts, chain %0d plus marker", c, shifts_q[c],
+                chain_len[c]);
+  end
+
   a_shift_started :
   assert property (@(posedge clk) disable iff (!rst_n) shift != '0 |-> started);
 
@@ -203,7 +257,9 @@ module tj_boot_chk
 endmodule
 
 bind tj_boot tj_boot_chk #(
-    .N_CLUSTERS(N_CLUSTERS)
+    .N_CLUSTERS(N_CLUSTERS),
+    .N_MEMS    (N_MEMS),
+    .TYPE_MAP  (TYPE_MAP)
 ) u_boot_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -226,5 +282,7 @@ bind tj_boot tj_boot_chk #(
     .release_sent (release_sent),
     .chain_err    (chain_err_q),
     .shift        (shift),
-    .shift_data   (shift_data)
+    .shift_data   (shift_data),
+    .type_table_i (type_table_i),
+    .chain_len    (chain_len)
 );

@@ -1,33 +1,43 @@
-// Bound assertions of the fuse read-out: shift spacing, issue order, field registers and shift count.
+// Bound assertions of the fuse read-out: shift spacing, issue order, field widths, field registers and shift count.
 module tj_fuse_chain_chk
   import tj_pkg::*;
   import tj_fuse_pkg::*;
 #(
     parameter int N_CLUSTERS = 2,
+    parameter int N_MEMS = 4,
+    parameter logic [MAX_CLUSTERS*MAX_MEMS*TYPE_W-1:0] TYPE_MAP = '0,
     parameter int INDEX_W = 1,
-    parameter int PENDING_W = 5
+    parameter int PENDING_W = 5,
+    parameter int FIELD_LEN_W = 4
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    open_i,
-    input logic                                    idle,
-    input logic                                    reading,
-    input logic                                    read_over,
-    input logic                                    abandon,
-    input logic                                    issue,
-    input logic [    INDEX_W-1:0]                  pick,
-    input logic [CHAIN_LEN_W-1:0]                  cursor_q,
-    input logic [ N_CLUSTERS-1:0]                  walked_q,
-    input logic [ N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] offset_q,
-    input logic [ N_CLUSTERS-1:0]                  held_q,
-    input logic [ N_CLUSTERS-1:0][  PENDING_W-1:0] pending_q,
-    input logic [ N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] length_q,
-    input logic [      INDEX_W:0]                  used_q,
-    input logic                                    retire,
-    input logic [ N_CLUSTERS-1:0]                  shift_o,
-    input logic                                    rec_valid_o,
-    input logic                                    rec_ready_i,
-    input logic [   RECORD_W-1:0]                  rec_o
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           open_i,
+    input logic                                           idle,
+    input logic                                           reading,
+    input logic                                           read_over,
+    input logic                                           abandon,
+    input logic                                           issue,
+    input logic        [    INDEX_W-1:0]                  pick,
+    input logic        [CHAIN_LEN_W-1:0]                  cursor_q,
+    input logic        [ N_CLUSTERS-1:0]                  walked_q,
+    input logic        [ N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] offset_q,
+    input logic        [ N_CLUSTERS-1:0]                  held_q,
+    input logic        [ N_CLUSTERS-1:0][  MEM_IDX_W-1:0] slot_q,
+    input logic        [ N_CLUSTERS-1:0][            2:0] spare_q,
+    input logic        [ N_CLUSTERS-1:0][FIELD_LEN_W-1:0] field_len,
+    // Only the geometry fields of the table are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input type_entry_t [      TYPES-1:0]                  type_table_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [ N_CLUSTERS-1:0][  PENDING_W-1:0] pending_q,
+    input logic        [ N_CLUSTERS-1:0][CHAIN_LEN_W-1:0] length_q,
+    input logic        [      INDEX_W:0]                  used_q,
+    input logic                                           retire,
+    input logic        [ N_CLUSTERS-1:0]                  shift_o,
+    input logic                                           rec_valid_o,
+    input logic                                           rec_ready_i,
+    input logic        [   RECORD_W-1:0]                  rec_o
 );
 
   localparam int KEY_W = CHAIN_LEN_W + INDEX_W;
@@ -102,6 +112,59 @@ module tj_fuse_chain_chk
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !held_q[pick] && pending_q[pick] == '0)
   else $error("tj_fuse_chain_chk: field issued to cluster %0d with one in flight", pick);
 
+  // FIELD WIDTHS
+  // Written out from the type entry rather than taken from the package: a
+  // spare row field is 1 + rb + row_seg_bits bits, a spare column field 9.
+  function automatic logic [TYPE_W-1:0] type_of(int cluster, int mem);
+    return TYPE_MAP[(cluster*MAX_MEMS+mem)*TYPE_W+:TYPE_W];
+  endfunction
+
+  function automatic int line_bits(logic [TYPE_W-1:0] mem_type);
+    return int'(type_table_i[mem_type].addr_bits) - int'(type_table_i[mem_type].col_bits) +
+        int'(type_table_i[mem_type].row_seg_bits);
+  endfunction
+
+  function automatic int own_field_len(int cluster, int slot, int spare);
+    logic [TYPE_W-1:0] mem_type;
+    mem_type = type_of(cluster, N_MEMS - 1 - slot);
+    if (type_table_i[mem_type].spare_rows == '0 && type_table_i[mem_type].spare_cols == '0) return 1;
+    if (spare < int'(type_table_i[mem_type].spare_rows)) return 1 + line_bits(mem_type);
+    return COL_ENTRY_W;
+  endfunction
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_width
+    a_field_width :
+    assert property (@(posedge clk) disable iff (!rst_n) issue && int'(pick) == c |->
+                     int'(field_len[c]) == own_field_len(c, int'(slot_q[c]), int'(spare_q[c])))
+    else
+      $error(
+          "tj_fuse_chain_chk: cluster %0d slot %0d field %0d of %0d bits, its type gives %0d",
+          c,
+          slot_q[c],
+          spare_q[c],
+          field_len[c],
+          own_field_len(c, int'(slot_q[c]), int'(spare_q[c]))
+      );
+  end
+
+  // A record names a spare its memory has, and a row record's line fits.
+  fuse_record_t      record;
+  logic [TYPE_W-1:0] record_type;
+
+  assign record = fuse_record_t'(rec_o);
+  assign record_type = type_of(int'(record.cluster), int'(record.mem));
+
+  a_record_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid_o |->
+                   (record.col ? 3'(record.spare) < 3'(type_table_i[record_type].spare_cols) :
+                                 3'(record.spare) < type_table_i[record_type].spare_rows))
+  else $error("tj_fuse_chain_chk: record names a spare its memory lacks");
+
+  a_record_line :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid_o && !record.col |->
+                   (32'(record.addr) >> line_bits(record_type)) == 0)
+  else $error("tj_fuse_chain_chk: row record line 0x%0h wider than its type's line", record.addr);
+
   // ISSUE QUEUE
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(used_q) <= N_CLUSTERS)
@@ -128,29 +191,36 @@ module tj_fuse_chain_chk
 endmodule
 
 bind tj_fuse_chain tj_fuse_chain_chk #(
-    .N_CLUSTERS(N_CLUSTERS),
-    .INDEX_W   (INDEX_W),
-    .PENDING_W (PENDING_W)
+    .N_CLUSTERS (N_CLUSTERS),
+    .N_MEMS     (N_MEMS),
+    .TYPE_MAP   (TYPE_MAP),
+    .INDEX_W    (INDEX_W),
+    .PENDING_W  (PENDING_W),
+    .FIELD_LEN_W(FIELD_LEN_W)
 ) u_fuse_chain_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .open_i     (open_i),
-    .idle       (state_q == CH_IDLE),
-    .reading    (state_q == CH_READ),
-    .read_over  (read_over),
-    .abandon    (abandon),
-    .issue      (issue),
-    .pick       (pick),
-    .cursor_q   (cursor_q),
-    .walked_q   (walked_q),
-    .offset_q   (offset_q),
-    .held_q     (held_q),
-    .pending_q  (pending_q),
-    .length_q   (length_q),
-    .used_q     (used_q),
-    .retire     (retire),
-    .shift_o    (shift_o),
-    .rec_valid_o(rec_valid_o),
-    .rec_ready_i(rec_ready_i),
-    .rec_o      (rec_o)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .open_i      (open_i),
+    .idle        (state_q == CH_IDLE),
+    .reading     (state_q == CH_READ),
+    .read_over   (read_over),
+    .abandon     (abandon),
+    .issue       (issue),
+    .pick        (pick),
+    .cursor_q    (cursor_q),
+    .walked_q    (walked_q),
+    .offset_q    (offset_q),
+    .held_q      (held_q),
+    .slot_q      (slot_q),
+    .spare_q     (spare_q),
+    .field_len   (field_len),
+    .type_table_i(type_table_i),
+    .pending_q   (pending_q),
+    .length_q    (length_q),
+    .used_q      (used_q),
+    .retire      (retire),
+    .shift_o     (shift_o),
+    .rec_valid_o (rec_valid_o),
+    .rec_ready_i (rec_ready_i),
+    .rec_o       (rec_o)
 );
