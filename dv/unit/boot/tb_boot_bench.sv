@@ -449,7 +449,7 @@ module tb_boot_bench
     r.spare = r.col ? $urandom_range(0, layout.spare_cols(r.cluster, r.mem) - 1) : $urandom_range(
         0, layout.spare_rows(r.cluster, r.mem) > 0 ? layout.spare_rows(r.cluster, r.mem) - 1 : 3);
     r.addr = r.col ? $urandom_range(0, 143) :
-        $urandom_range(0, (1 << layout.row_bits(r.cluster, r.mem)) - 1);
+        $urandom_range(0, (1 << layout.line_bits(r.cluster, r.mem)) - 1);
     return r;
   endfunction
 
@@ -545,7 +545,7 @@ module tb_boot_bench
         end else begin
           expect_state[r.cluster][r.mem].row_en[r.spare] = 1'b1;
           expect_state[r.cluster][r.mem].row_addr[r.spare] = r.addr &
-              ((1 << layout.row_bits(r.cluster, r.mem)) - 1);
+              ((1 << layout.line_bits(r.cluster, r.mem)) - 1);
         end
       end
     end
@@ -830,6 +830,23 @@ module tb_boot_bench
     endcase
   endfunction
 
+  // Random types with row segments, random links and records
+  function automatic void setup_segmented();
+    layout.segmented_types();
+    random_links();
+    fuse_latency = $urandom_range(4, 7);
+    fuse_stall_pct = $urandom_range(0, 1) ? 0 : $urandom_range(5, 40);
+    reset_at = -1;
+    random_plan(40, 1'b1);
+  endfunction
+
+  // Budget image on 66-bit segments of every row segment count
+  function automatic void setup_budget_segmented();
+    budget_defaults();
+    layout.widest_segmented_types();
+    plan_budget_passes();
+  endfunction
+
   // Random records on the widest segments
   function automatic void setup_budget();
     budget_defaults();
@@ -946,7 +963,7 @@ module tb_boot_bench
     r.mem = m;
     r.col = col;
     r.spare = spare;
-    r.addr = col ? $urandom_range(0, 143) : $urandom_range(0, (1 << layout.row_bits(c, m)) - 1);
+    r.addr = col ? $urandom_range(0, 143) : $urandom_range(0, (1 << layout.line_bits(c, m)) - 1);
     return r;
   endfunction
 
@@ -1164,7 +1181,7 @@ module tb_boot_bench
         int short_segments = 0;
         for (int t = 0; t < TYPES; t++) begin
           int length = layout.types[t].spare_rows * (1 + layout.types[t].addr_bits -
-                                                     layout.types[t].col_bits) +
+                                                     layout.types[t].col_bits + layout.types[t].row_seg_bits) +
               layout.types[t].spare_cols * 9;
           if (length == 0) no_spares++;
           else if (length < 16) short_segments++;
@@ -1213,6 +1230,14 @@ module tb_boot_bench
       "budget_four_passes":
       check(plans.size() == 4 && rewrites >= 20, $sformatf(
             "%0d passes with %0d rewritten spares", plans.size(), rewrites));
+      "budget_segmented": begin
+        int segment_counts[3] = '{0, 0, 0};
+        for (int c = 0; c < clusters; c++)
+        for (int m = 0; m < N_MEMS; m++) segment_counts[layout.entry(c, m).row_seg_bits]++;
+        check(segment_counts[1] != 0 && segment_counts[2] != 0, $sformatf(
+              "%0d memories with two row segments and %0d with four", segment_counts[1],
+              segment_counts[2]));
+      end
       "budget_dense_fields": begin
         for (int c = 0; c < clusters; c++)
         check(layout.chain_len(c) == 640, $sformatf("cluster %0d chain of %0d bits", c,
@@ -1224,7 +1249,7 @@ module tb_boot_bench
 
     // Widest chains, and the 25 clusters of the review cases
     if (name == "budget_pr2" || name == "budget_pr3a" || name == "budget_pr3b" ||
-        name == "budget_one_cluster" || name == "budget_four_passes")
+        name == "budget_one_cluster" || name == "budget_four_passes" || name == "budget_segmented")
       for (int c = 0; c < clusters; c++)
       check(layout.chain_len(c) == 2112, $sformatf(
             "cluster %0d chain of %0d bits, expected 2,112", c, layout.chain_len(c)));
@@ -1407,6 +1432,8 @@ module tb_boot_bench
       "shuffled:budget_types": cases = 2;
       "lopsided:budget_pr1", "full:budget_pr2", "full:budget_pr3a", "full:budget_pr3b": cases = 1;
       "full:budget_one_cluster", "full:budget_four_passes", "full:budget_dense_fields": cases = 1;
+      "small:segmented", "tiny:segmented": cases = 20;
+      "full:segmented", "shuffled:segmented", "full:budget_segmented": cases = 2;
       "full:stuck_enable", "full:stuck_enable_high", "full:budget_reset": cases = 4;
       default: cases = 0;
     endcase
@@ -1443,6 +1470,8 @@ module tb_boot_bench
         "budget_four_passes": setup_rewrites();
         "budget_dense_fields": setup_dense_fields();
         "budget_reset": setup_budget_reset(n);
+        "segmented": setup_segmented();
+        "budget_segmented": setup_budget_segmented();
         "stuck_enable", "stuck_enable_high": begin
           setup_stuck(n, name == "stuck_enable_high");
           faulty[victim] = 1'b1;

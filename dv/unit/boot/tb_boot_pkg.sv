@@ -47,6 +47,11 @@ package tb_boot_pkg;
       return int'(e.addr_bits) - int'(e.col_bits);
     endfunction
 
+    // A line is the port row followed by log2(S) row segment bits.
+    function int line_bits(int cluster, int mem);
+      return row_bits(cluster, mem) + int'(entry(cluster, mem).row_seg_bits);
+    endfunction
+
     function int spare_rows(int cluster, int mem);
       return int'(entry(cluster, mem).spare_rows);
     endfunction
@@ -55,11 +60,11 @@ package tb_boot_pkg;
       return int'(entry(cluster, mem).spare_cols);
     endfunction
 
-    // Rs(1 + rb) + 9 Cs, or the one-bit pad of a memory without spares
+    // Rs(1 + rb + log2(S)) + 9 Cs, or the one-bit pad of a memory without spares
     function int seg_len(int cluster, int mem);
       int length = spare_rows(
           cluster, mem
-      ) * (1 + row_bits(
+      ) * (1 + line_bits(
           cluster, mem
       )) + spare_cols(
           cluster, mem
@@ -84,8 +89,8 @@ package tb_boot_pkg;
     function int field_offset(int cluster, int mem, bit col, int spare);
       int offset = 0;
       for (int m = mems - 1; m > mem; m--) offset += seg_len(cluster, m);
-      if (col) offset += spare_rows(cluster, mem) * (1 + row_bits(cluster, mem)) + spare * 9;
-      else offset += spare * (1 + row_bits(cluster, mem));
+      if (col) offset += spare_rows(cluster, mem) * (1 + line_bits(cluster, mem)) + spare * 9;
+      else offset += spare * (1 + line_bits(cluster, mem));
       return offset;
     endfunction
 
@@ -121,16 +126,55 @@ package tb_boot_pkg;
       end
     endfunction
 
+    // Random legal types with S = 1, 2 or 4 row segments: S at most M/4 and
+    // the spare rows a multiple of S.
+    function void segmented_types();
+      foreach (types[t]) begin
+        type_entry_t e = '0;
+        int most;
+        e.addr_bits = 4'($urandom_range(8, 13));
+        e.col_bits = 3'($urandom_range(2, 4));
+        most = int'(e.col_bits) - 2;
+        e.row_seg_bits = 2'($urandom_range(0, most));
+        e.width = 8'($urandom_range(8, 144));
+        e.latency = 2'($urandom_range(1, 3));
+        e.spare_rows = 3'($urandom_range(0, 4 >> e.row_seg_bits) << e.row_seg_bits);
+        e.spare_cols = 2'($urandom_range(0, 2));
+        if ($urandom_range(0, 3) == 0) begin
+          e.spare_rows = 3'd4;
+          e.spare_cols = 2'd2;
+        end
+        e.weight = 8'($urandom_range(1, 20));
+        types[t] = e;
+      end
+    endfunction
+
+    // 66-bit segments with S = 1, 2 and 4 in turn, every line 11 bits.
+    function void widest_segmented_types();
+      foreach (types[t]) begin
+        type_entry_t e = '0;
+        e.row_seg_bits = 2'(t % 3);
+        e.addr_bits = 4'd13;
+        e.col_bits = 3'(2 + t % 3);
+        e.width = 8'd144;
+        e.latency = 2'd1;
+        e.spare_rows = 3'd4;
+        e.spare_cols = 2'd2;
+        e.weight = 8'd1;
+        types[t] = e;
+      end
+    endfunction
+
     // Segment of one memory, bit 0 first, as the collar holds it.
     function void segment_bits(int cluster, int mem, mem_state_t st, ref bit bits[$]);
-      int rb = row_bits(cluster, mem);
+      int line = line_bits(cluster, mem);
       if (spare_rows(cluster, mem) == 0 && spare_cols(cluster, mem) == 0) begin
         bits.push_back(1'b0);
         return;
       end
       for (int i = 0; i < spare_rows(cluster, mem); i++) begin
         bits.push_back(st.row_en[i]);
-        for (int b = 0; b < rb; b++) bits.push_back(st.row_addr[i][b]);
+        for (int b = 0; b < line; b++) bits.push_back(st.row_addr[i][b]);
       end
       for (int j = 0; j < spare_cols(cluster, mem); j++) begin
         bits.push_back(st.col_en[j]);
