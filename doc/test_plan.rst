@@ -64,15 +64,16 @@ in all of cluster 0 and in two neighbouring memories of every other cluster. The
 itself is chosen by each case.
 
 The encoder writes every pass in the order of need, by the field offset of each record's spare in
-its cluster's chain and then by cluster. A record that names an absent cluster or memory goes to
-the front of its pass, and one that names a spare its type lacks goes to the end, because the
-loader must drop such records wherever they stand. The expected repair registers are the passes
-merged in order, so a later valid pass wins on a spare. After every boot each cluster's chain is
-compared bit for bit with them, and BOOT_STATUS, BOOT_CHAIN_ERR, the error codes and the DN_RELEASE
-of every cluster are checked. The chain model applies the rules of the marker check, including the
-zeros ahead of the marker, and a cluster opened with LCH_OPEN_PACED must see its shifts exactly two
-cycles apart. Every case also checks that the first load opens every chain with LCH_OPEN_PACED and
-that every chain takes its first shift in the same cycle.
+its cluster's chain and then by cluster. A spare row field is its enable and a line of rb + log2(S)
+bits, so the bench's layout counts the row segment bits of each type. A record that names an absent
+cluster or memory goes to the front of its pass, and one that names a spare its type lacks goes to
+the end, because the loader must drop such records wherever they stand. The expected repair
+registers are the passes merged in order, so a later valid pass wins on a spare. After every boot
+each cluster's chain is compared bit for bit with them, and BOOT_STATUS, BOOT_CHAIN_ERR, the error
+codes and the DN_RELEASE of every cluster are checked. The chain model applies the rules of the
+marker check, including the zeros ahead of the marker, and a cluster opened with LCH_OPEN_PACED must
+see its shifts exactly two cycles apart. Every case also checks that the first load opens every
+chain with LCH_OPEN_PACED and that every chain takes its first shift in the same cycle.
 
 When the valid passes name fewer than 71 distinct spares, the store of 80 records never gets down
 to 9 free places, so the load starts only after every record is merged. No record can then be
@@ -165,6 +166,14 @@ records, the fuse array above and the stage count), and each changes only what i
      - The chain model holds chain_en_i of one collar at 0 or at 1 (collar 5 of cluster 9,
        collar 0, collar 31 and a random one). That cluster must get its BOOT_CHAIN_ERR bit, no
        DN_RELEASE and no second load, and every other cluster its release within the bound.
+   * - segmented_1, segmented_2
+     - Random types with one, two or four row segments (S at most M/4, spare rows a multiple of
+       S), random links, fuse latency and busy cycles, and up to four passes with stray records.
+       Twenty cases on the small and the one-memory chips, two on the spread and the shuffled
+       full-size chips.
+   * - budget_segmented
+     - 66-bit segments everywhere, the types taking S = 1, 2 and 4 in turn, so every line is 11
+       bits. 150 random records in four passes.
 
 Top-level tests
 ---------------
