@@ -17,7 +17,7 @@ module tj_bira
   localparam int ROW_IDX_W = $clog2(MAX_SPARE_ROWS);
   localparam int CNT_W = $clog2(MAX_ROWS + MAX_COLS + 1);
   localparam int COUNT_W = 3;
-  localparam int SHIFT_W = 3;  // type_entry_t.col_bits
+  localparam int SHIFT_W = 4;  // up to type_entry_t.addr_bits
   localparam int FIRST_BITS = 4;
   localparam int HALL_SETS = 2 ** MAX_SPARE_ROWS;
 
@@ -51,9 +51,10 @@ module tj_bira
   // CONFIGURATION
   logic armed;  // between load and finish
   logic verify_mode;
-  logic [ROW_W-1:0] row_mask;
-  logic [SHIFT_W-1:0] col_shift;
-  logic col_high;
+  logic [SHIFT_W-1:0] line_shift;
+  logic [ROW_W-1:0] shift_mask;
+  logic [ROW_W-1:0] raise_mask;
+  logic [1:0] seg_bits;
   logic [MAX_SPARE_ROWS-1:0] fixed_row_en;
   logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0] fixed_row_addr;
   logic [MAX_SPARE_COLS-1:0] fixed_col_supply;
@@ -78,7 +79,11 @@ module tj_bira
   logic [CNT_W-1:0] next_row_budget;
   logic [CNT_W-1:0] next_col_budget;
   logic [HALL_SETS-1:0] next_hall_ok;
-  logic [ROW_W-1:0] next_row_mask;
+  logic [ROW_W-1:0] next_line_mask;
+  logic [ROW_W-1:0] next_seg_mask;
+  logic [SHIFT_W-1:0] next_line_shift;
+  logic [ROW_W-1:0] next_shift_mask;
+  logic [ROW_W-1:0] next_raise_mask;
 
   // STAGE 1
   logic word_accept;
@@ -137,8 +142,24 @@ module tj_bira
     for (int i = 0; i < MAX_SPARE_ROWS; i++) next_row_budget += CNT_W'(next_free_rows[i]);
     next_col_budget = '0;
     for (int j = 0; j < MAX_SPARE_COLS; j++) next_col_budget += CNT_W'(next_free_cols[j]);
+  end
 
-    next_row_mask = ~({ROW_W{1'b1}} << row_bits_of(entry));
+  // LINE FORMAT
+  // Stage 1 ORs the address shifted right under shift_mask with the address shifted left by the
+  // segment bits under raise_mask, which keeps its depth at one shifter. With col_high the right shift
+  // brings down only the top column bits, and the row bits move up past them.
+  always_comb begin
+    next_line_mask = ~({ROW_W{1'b1}} << line_bits_of(entry));
+    next_seg_mask  = ~({ROW_W{1'b1}} << entry.row_seg_bits);
+    if (entry.col_high) begin
+      next_line_shift = entry.addr_bits - SHIFT_W'(entry.row_seg_bits);
+      next_shift_mask = next_seg_mask;
+      next_raise_mask = next_line_mask;
+    end else begin
+      next_line_shift = SHIFT_W'(entry.col_bits) - SHIFT_W'(entry.row_seg_bits);
+      next_shift_mask = next_line_mask;
+      next_raise_mask = '0;
+    end
   end
 
   // HALL TABLE
@@ -165,9 +186,10 @@ module tj_bira
     if (!rst_n) begin
       armed <= 1'b0;
       verify_mode <= 1'b0;
-      row_mask <= '0;
-      col_shift <= '0;
-      col_high <= 1'b0;
+      line_shift <= '0;
+      shift_mask <= '0;
+      raise_mask <= '0;
+      seg_bits <= '0;
       fixed_row_en <= '0;
       fixed_row_addr <= '0;
       fixed_col_supply <= '0;
@@ -181,9 +203,10 @@ module tj_bira
     end else if (load) begin
       armed <= 1'b1;
       verify_mode <= load_verify;
-      row_mask <= next_row_mask;
-      col_shift <= entry.col_bits;
-      col_high <= entry.col_high;
+      line_shift <= next_line_shift;
+      shift_mask <= next_shift_mask;
+      raise_mask <= next_raise_mask;
+      seg_bits <= entry.row_seg_bits;
       fixed_row_en <= next_fixed_row_en;
       fixed_row_addr <= state.row_addr;
       fixed_col_supply <= next_fixed_col_supply;
@@ -207,9 +230,10 @@ module tj_bira
   tj_bira_stage1 stage1 (
       .clk             (clk),
       .rst_n           (rst_n),
-      .row_mask        (row_mask),
-      .col_shift       (col_shift),
-      .col_high        (col_high),
+      .line_shift      (line_shift),
+      .shift_mask      (shift_mask),
+      .raise_mask      (raise_mask),
+      .seg_bits        (seg_bits),
       .fixed_row_en    (fixed_row_en),
       .fixed_row_addr  (fixed_row_addr),
       .fixed_col_supply(fixed_col_supply),

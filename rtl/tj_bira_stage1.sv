@@ -5,15 +5,16 @@ module tj_bira_stage1
     localparam int ROW_IDX_W = $clog2(MAX_SPARE_ROWS),
     localparam int COUNT_W = 3,  // failing bits, saturated at five
     localparam int FIRST_BITS = 4,
-    localparam int SHIFT_W = 3  // type_entry_t.col_bits
+    localparam int SHIFT_W = 4  // up to type_entry_t.addr_bits
 ) (
     input logic clk,
     input logic rst_n,
 
     // CONFIGURATION HELD SINCE LOAD
-    input logic [ROW_W-1:0] row_mask,
-    input logic [SHIFT_W-1:0] col_shift,
-    input logic col_high,
+    input logic [SHIFT_W-1:0] line_shift,
+    input logic [ROW_W-1:0] shift_mask,
+    input logic [ROW_W-1:0] raise_mask,  // zero unless col_high
+    input logic [1:0] seg_bits,
     input logic [MAX_SPARE_ROWS-1:0] fixed_row_en,  // committed rows, or every enabled row in verify
     input logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0] fixed_row_addr,
     input logic [MAX_SPARE_COLS-1:0] fixed_col_supply,  // column that wins its bit by priority
@@ -41,7 +42,9 @@ module tj_bira_stage1
 
   typedef logic [FIRST_BITS-1:0][BIT_W-1:0] first_t;
 
-  logic [ROW_W-1:0] row;
+  logic [ROW_W-1:0] shifted;
+  logic [ROW_W-1:0] raised;
+  logic [ROW_W-1:0] line;
   logic row_hit;
   logic [ROW_IDX_W-1:0] row_index;
   logic [DATA_W-1:0] unsupplied;
@@ -51,10 +54,11 @@ module tj_bira_stage1
   logic [COUNT_W-1:0] node_count[LEVELS+1][LEAVES];
   first_t node_first[LEVELS+1][LEAVES];
 
-  // ROW FIELD
+  // LINE
   always_comb begin
-    row = col_high ? ROW_W'(word_addr) : ROW_W'(word_addr >> col_shift);
-    row &= row_mask;
+    shifted = ROW_W'(word_addr >> line_shift);
+    raised = ROW_W'(word_addr) << seg_bits;
+    line = (shifted & shift_mask) | (raised & raise_mask);
   end
 
   // FIXED ROWS
@@ -62,7 +66,7 @@ module tj_bira_stage1
     row_hit   = 1'b0;
     row_index = '0;
     for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
-      if (fixed_row_en[i] && fixed_row_addr[i] == row) begin
+      if (fixed_row_en[i] && fixed_row_addr[i] == line) begin
         row_hit   = 1'b1;
         row_index = ROW_IDX_W'(unsigned'(i));
       end
@@ -110,7 +114,7 @@ module tj_bira_stage1
   end
 
   always_ff @(posedge clk) begin
-    s1_row <= row;
+    s1_row <= line;
     s1_row_hit <= row_hit;
     s1_row_index <= row_index;
     s1_col_hit <= col_hit;

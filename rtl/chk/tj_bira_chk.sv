@@ -11,6 +11,7 @@ module tj_bira_chk
     input logic load,
     input logic [2:0] spare_rows,
     input logic [1:0] spare_cols,
+    input logic [3:0] line_bits,
     input logic [MAX_SPARE_ROWS-1:0] row_good,
     input logic [MAX_SPARE_COLS-1:0] col_good,
     input logic [MAX_SPARE_ROWS-1:0] row_committed,
@@ -28,7 +29,9 @@ module tj_bira_chk
   logic [MAX_SPARE_COLS-1:0] free_cols;
   logic [MAX_SPARE_ROWS-1:0] load_free_rows;
   logic [MAX_SPARE_COLS-1:0] load_free_cols;
+  logic [3:0] line_bits_q;
   logic spare_reused;
+  logic line_out_of_range;
 
   // SPARES FREE AT LOAD
   always_comb begin
@@ -42,11 +45,13 @@ module tj_bira_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_rows <= '0;
-      free_cols <= '0;
+      free_rows   <= '0;
+      free_cols   <= '0;
+      line_bits_q <= '0;
     end else if (load) begin
-      free_rows <= load_free_rows;
-      free_cols <= load_free_cols;
+      free_rows   <= load_free_rows;
+      free_cols   <= load_free_cols;
+      line_bits_q <= line_bits;
     end
   end
 
@@ -59,6 +64,14 @@ module tj_bira_chk
       end
     end
     if (&repair.col_en && repair.col_bit[0] == repair.col_bit[1]) spare_reused = 1'b1;
+  end
+
+  // LINES OF THE GROUP'S TYPE
+  always_comb begin
+    line_out_of_range = 1'b0;
+    for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
+      if (repair.row_en[i] && (repair.row_addr[i] >> line_bits_q) != '0) line_out_of_range = 1'b1;
+    end
   end
 
   // LANE PROTOCOL
@@ -110,6 +123,8 @@ module tj_bira_chk
   ));
   a_no_spare_twice :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !spare_reused);
+  a_lines_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !line_out_of_range);
 
 endmodule
 
@@ -123,6 +138,7 @@ bind tj_bira tj_bira_chk #(
     .load         (load),
     .spare_rows   (entry.spare_rows),
     .spare_cols   (entry.spare_cols),
+    .line_bits    (tj_pkg::line_bits_of(entry)),
     .row_good     (row_good),
     .col_good     (col_good),
     .row_committed(state.row_committed),
