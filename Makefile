@@ -22,8 +22,9 @@ CHK_F_full    := -f rtl/tj_chk.f -f rtl/tj_chk_full.f
 # The log RAM maps to the platform's macro, which elaboration keeps as a black box.
 MACROS_full   := dv/model/fakeram7_256x32.sv --blackboxed-module fakeram7_256x32
 
-# collar geometries linted on their own: ADDR_BITS WIDTH LATENCY SPARE_ROWS SPARE_COLS
-COLLAR_GEOMS  := 8,8,1,0,0 12,72,2,4,2 13,144,3,4,2 10,39,3,1,1 9,144,2,1,0 13,16,2,0,1
+# collar geometries linted on their own: ADDR_BITS WIDTH LATENCY SPARE_ROWS SPARE_COLS COL_BITS ROW_SEG_BITS
+COLLAR_GEOMS  := 8,8,1,0,0,2,0 12,72,2,4,2,2,0 13,144,3,4,2,2,0 10,39,3,1,1,2,0 9,144,2,1,0,2,0 13,16,2,0,1,2,0 \
+  12,72,2,4,2,3,1 13,144,3,4,2,4,2
 # cluster sizes (N_MEMS) and link pipe stage counts linted on their own
 CLUSTER_SIZES := 1 32
 PIPE_STAGES   := 0 1 4
@@ -60,11 +61,11 @@ lint-pipe:
 lint-collar:
 	@set -e; for geom in $(COLLAR_GEOMS); do \
 	  set -- $$(echo $$geom | tr , ' '); \
-	  echo "collar ADDR_BITS=$$1 WIDTH=$$2 LATENCY=$$3 SPARE_ROWS=$$4 SPARE_COLS=$$5"; \
+	  echo "collar ADDR_BITS=$$1 WIDTH=$$2 LATENCY=$$3 SPARE_ROWS=$$4 SPARE_COLS=$$5 COL_BITS=$$6 ROW_SEG_BITS=$$7"; \
 	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt --top-module tj_collar -GADDR_BITS=$$1 -GWIDTH=$$2 -GLATENCY=$$3 \
-	    -GSPARE_ROWS=$$4 -GSPARE_COLS=$$5 -f rtl/tj_collar.f; \
+	    -GSPARE_ROWS=$$4 -GSPARE_COLS=$$5 -GCOL_BITS=$$6 -GROW_SEG_BITS=$$7 -f rtl/tj_collar.f; \
 	  $(SLANG) --top tj_collar -G ADDR_BITS=$$1 -G WIDTH=$$2 -G LATENCY=$$3 -G SPARE_ROWS=$$4 \
-	    -G SPARE_COLS=$$5 -f rtl/tj_collar.f $(SLANG_WARN); \
+	    -G SPARE_COLS=$$5 -G COL_BITS=$$6 -G ROW_SEG_BITS=$$7 -f rtl/tj_collar.f $(SLANG_WARN); \
 	done
 
 # ELABORATION
@@ -84,6 +85,9 @@ elab-collar:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/collar.log -p "read_slang --top tj_collar -G ADDR_BITS=12 -G WIDTH=72 \
 	  -G LATENCY=2 -G SPARE_ROWS=4 -G SPARE_COLS=2 -f rtl/tj_collar.f; $(call elab_checks,tj_collar)"
+	$(YOSYS) -q -l $(BUILD)/elab/collar_segments.log -p "read_slang --top tj_collar -G ADDR_BITS=12 -G WIDTH=72 \
+	  -G LATENCY=2 -G SPARE_ROWS=4 -G SPARE_COLS=2 -G COL_BITS=3 -G ROW_SEG_BITS=1 -f rtl/tj_collar.f; \
+	  $(call elab_checks,tj_collar)"
 
 # SIMULATION
 test:

@@ -2,12 +2,13 @@
 module tj_collar
   import tj_pkg::*;
 #(
-    parameter int ADDR_BITS  = 10,
-    parameter int WIDTH      = 32,
-    parameter int LATENCY    = 1,
-    parameter int SPARE_ROWS = 4,
-    parameter int SPARE_COLS = 2,
-    parameter int COL_BITS   = 2
+    parameter int ADDR_BITS    = 10,
+    parameter int WIDTH        = 32,
+    parameter int LATENCY      = 1,
+    parameter int SPARE_ROWS   = 4,
+    parameter int SPARE_COLS   = 2,
+    parameter int COL_BITS     = 2,
+    parameter int ROW_SEG_BITS = 0
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -41,7 +42,8 @@ module tj_collar
 );
 
   localparam int ROW_BITS = ADDR_BITS - COL_BITS;
-  localparam int ROW_ENTRY_W = 1 + ROW_BITS;
+  localparam int LINE_BITS = ROW_BITS + ROW_SEG_BITS;
+  localparam int ROW_ENTRY_W = 1 + LINE_BITS;
   localparam int COL_BASE = SPARE_ROWS * ROW_ENTRY_W;
   localparam int SEG_LEN = COL_BASE + SPARE_COLS * COL_ENTRY_W;
   localparam int SHADOW_W = SEG_LEN > 0 ? SEG_LEN : 1;
@@ -64,12 +66,19 @@ module tj_collar
   if (COL_BITS < 2 || COL_BITS > COLSEL_W || ROW_BITS < 4 || ROW_BITS > ROW_W) begin : g_bad_col_bits
     $error("tj_collar: COL_BITS %0d does not fit ADDR_BITS %0d", COL_BITS, ADDR_BITS);
   end
+  if (ROW_SEG_BITS < 0 || ROW_SEG_BITS > MAX_ROW_SEG_BITS || (ROW_SEG_BITS > 0 && ROW_SEG_BITS > COL_BITS - 2)
+      || LINE_BITS > ROW_W) begin : g_bad_row_seg_bits
+    $error("tj_collar: ROW_SEG_BITS %0d does not fit COL_BITS %0d", ROW_SEG_BITS, COL_BITS);
+  end
+  if ((SPARE_ROWS & ((1 << ROW_SEG_BITS) - 1)) != 0) begin : g_bad_row_segments
+    $error("tj_collar: SPARE_ROWS %0d is not a multiple of %0d row segments", SPARE_ROWS, 1 << ROW_SEG_BITS);
+  end
 
   cmd_t  cmd;
   resp_t resp_q;
 
-  // Port addresses keep ADDR_BITS bits and row repairs keep the row field, so
-  // the upper bits of op_addr and mg_addr are dropped.
+  // Port addresses keep ADDR_BITS bits and row repairs keep the line, so the
+  // upper bits of op_addr and mg_addr are dropped.
   assign cmd = cmd_t'(cmd_i);
   assign resp_o = resp_q;
 
@@ -205,7 +214,7 @@ module tj_collar
 
   // ACTIVE REGISTER AND COMMITTED FLAGS
   logic [MAX_SPARE_ROWS-1:0] row_en;
-  logic [MAX_SPARE_ROWS-1:0][ROW_BITS-1:0] row_addr;
+  logic [MAX_SPARE_ROWS-1:0][LINE_BITS-1:0] row_line;
   logic [MAX_SPARE_ROWS-1:0] row_committed;
   logic [MAX_SPARE_COLS-1:0] col_en;
   logic [MAX_SPARE_COLS-1:0][BIT_W-1:0] col_bit;
@@ -218,7 +227,7 @@ module tj_collar
       localparam logic [1:0] SPARE_ID = 2'(i);
 
       logic en_q;
-      logic [ROW_BITS-1:0] addr_q;
+      logic [LINE_BITS-1:0] line_q;
       logic committed_q;
       logic write_hit;
 
@@ -227,30 +236,30 @@ module tj_collar
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           en_q <= 1'b0;
-          addr_q <= '0;
+          line_q <= '0;
           committed_q <= 1'b0;
         end else if (write_hit) begin
           en_q <= mg_en_q;
-          addr_q <= mg_addr_q[ROW_BITS-1:0];
+          line_q <= mg_addr_q[LINE_BITS-1:0];
           committed_q <= 1'b0;
         end else if (mg_update) begin
           en_q <= shadow_q[BASE];
-          addr_q <= shadow_q[BASE+1+:ROW_BITS];
+          line_q <= shadow_q[BASE+1+:LINE_BITS];
           committed_q <= shadow_q[BASE];
         end else if (mg_commit) begin
           committed_q <= committed_q || en_q;
         end else if (mg_clear_new && !committed_q) begin
           en_q   <= 1'b0;
-          addr_q <= '0;
+          line_q <= '0;
         end
       end
 
       assign row_en[i] = en_q;
-      assign row_addr[i] = addr_q;
+      assign row_line[i] = line_q;
       assign row_committed[i] = committed_q;
     end else begin : g_unused
       assign row_en[i] = 1'b0;
-      assign row_addr[i] = '0;
+      assign row_line[i] = '0;
       assign row_committed[i] = 1'b0;
     end
   end
@@ -314,7 +323,7 @@ module tj_collar
       for (int i = 0; i < SPARE_ROWS; i++) begin
         if (!(mg_capture_new && row_committed[i])) begin
           capture_pad[i*ROW_ENTRY_W] = row_en[i];
-          capture_pad[i*ROW_ENTRY_W+1+:ROW_BITS] = row_addr[i];
+          capture_pad[i*ROW_ENTRY_W+1+:LINE_BITS] = row_line[i];
         end
       end
       for (int j = 0; j < SPARE_COLS; j++) begin
@@ -354,19 +363,21 @@ module tj_collar
   end
 
   // REPAIR PORT
-  logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0] row_addr_wide;
+  // In the spare-row map element i takes line i, which puts every slot of a
+  // physical spare row on its own segment of the port row with that number.
+  logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0] row_line_wide;
 
   for (genvar i = 0; i < MAX_SPARE_ROWS; i++) begin : g_row_wide
     always_comb begin
-      row_addr_wide[i] = '0;
-      row_addr_wide[i][ROW_BITS-1:0] = row_addr[i];
+      row_line_wide[i] = '0;
+      row_line_wide[i][LINE_BITS-1:0] = row_line[i];
     end
   end
 
   for (genvar i = 0; i < MAX_SPARE_ROWS; i++) begin : g_row_port
     if (i < SPARE_ROWS) begin : g_used
       assign mem_rr_en_o[i] = mode_row_map_q || (row_en[i] && (mode_active_q || (mode_committed_q && row_committed[i])));
-      assign mem_rr_addr_o[i] = mode_row_map_q ? ROW_W'(i) : row_addr_wide[i];
+      assign mem_rr_addr_o[i] = mode_row_map_q ? ROW_W'(i) : row_line_wide[i];
     end else begin : g_unused
       assign mem_rr_en_o[i]   = 1'b0;
       assign mem_rr_addr_o[i] = '0;
@@ -444,7 +455,7 @@ module tj_collar
 
   always_comb begin
     state_view = '0;
-    state_view.row_addr = row_addr_wide;
+    state_view.row_addr = row_line_wide;
     state_view.row_en = row_en;
     state_view.row_committed = row_committed;
     state_view.col_bit = col_bit;
@@ -481,7 +492,7 @@ module tj_collar
   // UNUSED IN SOME GEOMETRIES
   // verilator lint_off UNUSEDSIGNAL
   // Without spare rows or columns part of the mode and write decode has no
-  // load, and mg_addr_q is wider than the row field of small memories.
+  // load, and mg_addr_q is wider than the line of small memories.
   logic unused_geometry;
   // verilator lint_on UNUSEDSIGNAL
 

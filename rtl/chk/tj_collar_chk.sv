@@ -2,11 +2,13 @@
 module tj_collar_chk
   import tj_pkg::*;
 #(
-    parameter int ADDR_BITS  = 10,
-    parameter int WIDTH      = 32,
-    parameter int LATENCY    = 1,
-    parameter int SPARE_ROWS = 4,
-    parameter int SPARE_COLS = 2
+    parameter int ADDR_BITS    = 10,
+    parameter int WIDTH        = 32,
+    parameter int LATENCY      = 1,
+    parameter int SPARE_ROWS   = 4,
+    parameter int SPARE_COLS   = 2,
+    parameter int COL_BITS     = 2,
+    parameter int ROW_SEG_BITS = 0
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -48,6 +50,7 @@ module tj_collar_chk
   localparam int HISTORY = RESP_FIXED + MAX_LATENCY;
   localparam logic [MAX_SPARE_ROWS-1:0] ROWS_PRESENT = MAX_SPARE_ROWS'((1 << SPARE_ROWS) - 1);
   localparam logic [MAX_SPARE_COLS-1:0] COLS_PRESENT = MAX_SPARE_COLS'((1 << SPARE_COLS) - 1);
+  localparam int LINE_BITS = ADDR_BITS - COL_BITS + ROW_SEG_BITS;
 
   cmd_t  cmd;
   resp_t resp;
@@ -270,6 +273,30 @@ module tj_collar_chk
       mem_rr_addr_o == row_map_addr)
   else $error("tj_collar_chk: spare-row map addresses wrong");
 
+  // LINE WIDTH
+  localparam logic [ROW_W-1:0] LINE_MASK = ROW_W'((1 << LINE_BITS) - 1);
+
+  function automatic logic lines_fit(logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0] lines);
+    logic fit;
+    fit = 1'b1;
+    for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
+      fit &= (lines[i] & ~LINE_MASK) == '0;
+    end
+    return fit;
+  endfunction
+
+  function automatic logic state_lines_fit(repair_state_t view);
+    return lines_fit(view.row_addr);
+  endfunction
+
+  repair_port_line_width :
+  assert property (@(posedge clk) disable iff (!rst_n) lines_fit(mem_rr_addr_o))
+  else $error("tj_collar_chk: repair port line with bits above the line width");
+
+  state_line_width :
+  assert property (@(posedge clk) disable iff (!rst_n) resp.state |-> state_lines_fit(resp.vec[REPAIR_STATE_W-1:0]))
+  else $error("tj_collar_chk: state response line with bits above the line width");
+
   repair_port_map_bit :
   assert property (@(posedge clk) disable iff (!rst_n)
     run_cycles >= 1 && mode == RMODE_COL_MAP |->
@@ -319,9 +346,11 @@ module tj_collar_chk
 endmodule
 
 bind tj_collar tj_collar_chk #(
-    .ADDR_BITS (ADDR_BITS),
-    .WIDTH     (WIDTH),
-    .LATENCY   (LATENCY),
-    .SPARE_ROWS(SPARE_ROWS),
-    .SPARE_COLS(SPARE_COLS)
+    .ADDR_BITS   (ADDR_BITS),
+    .WIDTH       (WIDTH),
+    .LATENCY     (LATENCY),
+    .SPARE_ROWS  (SPARE_ROWS),
+    .SPARE_COLS  (SPARE_COLS),
+    .COL_BITS    (COL_BITS),
+    .ROW_SEG_BITS(ROW_SEG_BITS)
 ) u_collar_chk (.*);
