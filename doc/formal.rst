@@ -34,12 +34,16 @@ Instance
 
 The harness (``fv_bira``) instantiates tj_bira with MAX_ROWS = 2 and
 MAX_COLS = 1, which gives the three ordering strings RRC, RCR and CRR. The
-array is 8 rows by 8 columns in the sense of the type table: eight port rows
-(rb = 3) and a data width of eight bits, with a column mux in the address.
+array is 8 lines by 8 columns in the sense of the type table: eight lines
+(rb + row_seg_bits = 3) and a data width of eight bits, with a column mux in
+the address.
 
 Every load takes a new type entry with width 8, col_bits of 2, 3 or 4,
-addr_bits = col_bits + 3, and col_high, row_key, latency and weight free. So
-the port row is taken from either end of the address at every mux size. The
+row_seg_bits under the type table's rules, addr_bits = col_bits + 3 -
+row_seg_bits, and col_high, row_key, latency and weight free. So the eight
+lines are eight port rows, four port rows of two row segments or two port
+rows of four, and the port row is taken from either end of the address at
+every mux size. Four row segments force zero spare rows here. The
 entry is below the type table's legal minimum of 256 words, because no legal
 type has eight rows. The analyzer applies the same row field rule at every
 size. The entry may give 0 to 2 spare rows and 0 or 1 spare column, which
@@ -47,11 +51,11 @@ covers a type with no spares.
 
 The harness keeps its own map of the 64 cells. It records each word that the
 specification says is taken (between load and finish, not in the load or
-finish cycle) at the port row it computes from the address. A cell is
+finish cycle) at the line it computes from the address. A cell is
 covered when it is supplied by a new spare under the rules of the memory
 model contract, with the committed spares in place. The harness decides
 repairability by trying every placement of the free spares, each spare row
-at one of the eight rows or unused and the spare column at one of the eight
+at one of the eight lines or unused and the spare column at one of the eight
 bits or unused (729 placements), in one combinational check. It uses nothing
 of the analyzer's orderings or must-repair rule.
 
@@ -70,7 +74,7 @@ keeps:
 - Reset is asserted in the first cycle and may come again in any cycle.
   The checks resume in the second cycle after a reset.
 - At load the entry is one of the entries above, and the repair state holds
-  row addresses below 8 and column bits below 8 for every spare.
+  lines below 8 and column bits below 8 for every spare.
 - Failing words carry any of the eight bits, none included, with address
   bits above addr_bits at zero. Gaps between words are free.
 - No word in the cycle of load, in the cycle before load or in the cycle of
@@ -189,8 +193,9 @@ on a_verdict and a_no_cover_when_unrepairable, and the induct task does not
 close. With the row-slot match cut to two address bits, the result task
 fails on a_repair_covers and a_must_repair, and induct does not close. With
 the column suspects overwritten instead of accumulated, induct does not close
-on a_suspect_cols. The unit bench fires h_survivors_cover on the second
-fault.
+on a_suspect_cols. With the row bits not moved past the segment bit in stage
+1 (col_high with row segments), the result task fails on a_verdict. The unit
+bench fires h_survivors_cover on the second fault.
 
 Not proved
 ~~~~~~~~~~

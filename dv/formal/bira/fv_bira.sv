@@ -78,6 +78,7 @@ module fv_bira
   logic verifying;  // loaded with load_verify: classify only
   logic [2:0] col_bits;
   logic col_high;
+  logic [1:0] seg_bits;
   spares_t fixed;
   spares_t active;  // every enabled spare, for classification
   spares_t load_active;
@@ -110,6 +111,7 @@ module fv_bira
       verifying <= 1'b0;
       col_bits <= '0;
       col_high <= 1'b0;
+      seg_bits <= '0;
       fixed <= '0;
       active <= '0;
       free_rows <= '0;
@@ -119,6 +121,7 @@ module fv_bira
       verifying <= load_verify;
       col_bits <= entry.col_bits;
       col_high <= entry.col_high;
+      seg_bits <= entry.row_seg_bits;
       fixed <= load_fixed;
       active <= load_active;
       free_rows <= load_free_rows;
@@ -129,15 +132,31 @@ module fv_bira
   end
 
   // FAIL MAP
-  // seen holds every word taken for analysis before this cycle. lagged trails it by one cycle and is cleared
-  // one cycle after load, so it lines up with all_failed.
+  // The map has one row per line, the port row followed by the top seg_bits of the column field, so
+  // with row segments a spare row element covers part of a port row. seen holds every word taken for
+  // analysis before this cycle. lagged trails it by one cycle and is cleared one cycle after load, so
+  // it lines up with all_failed.
   logic word_taken;
   logic [ROW_BITS-1:0] word_row;
   fail_map_t seen;
   fail_map_t lagged;
 
   assign word_taken = word_valid && armed && !load && !finish;
-  assign word_row   = col_high ? word_addr[ROW_BITS-1:0] : ROW_BITS'(word_addr >> col_bits);
+
+  always_comb begin
+    int port_bits;
+    logic [ADDR_W-1:0] port_row;
+    logic [ADDR_W-1:0] column;
+    port_bits = ROW_BITS - int'(seg_bits);
+    if (col_high) begin
+      port_row = word_addr & ((ADDR_W'(1) << port_bits) - 1'b1);
+      column   = word_addr >> port_bits;
+    end else begin
+      port_row = word_addr >> col_bits;
+      column   = word_addr & ((ADDR_W'(1) << col_bits) - 1'b1);
+    end
+    word_row = ROW_BITS'((port_row << seg_bits) | (column >> (int'(col_bits) - int'(seg_bits))));
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || load) begin
@@ -429,7 +448,9 @@ module fv_bira
 
   always_comb begin
     legal_entry = entry.col_bits >= 3'd2 && entry.col_bits <= 3'd4;
-    legal_entry &= entry.addr_bits == 4'(ROW_BITS) + 4'(entry.col_bits);
+    legal_entry &= entry.row_seg_bits == 2'd0 || 3'(entry.row_seg_bits) <= entry.col_bits - 3'd2;
+    legal_entry &= (entry.spare_rows & ~(3'd7 << entry.row_seg_bits)) == 3'd0;
+    legal_entry &= entry.addr_bits == 4'(ROW_BITS) - 4'(entry.row_seg_bits) + 4'(entry.col_bits);
     legal_entry &= entry.width == 8'(WIDTH);
     legal_entry &= entry.spare_rows <= 3'(SPARE_ROWS) && entry.spare_cols <= 2'(SPARE_COLS);
 
@@ -437,7 +458,7 @@ module fv_bira
     for (int i = 0; i < MAX_SPARE_ROWS; i++) legal_state &= state.row_addr[i] < ROW_W'(ROWS);
     for (int j = 0; j < MAX_SPARE_COLS; j++) legal_state &= state.col_bit[j] < BIT_W'(WIDTH);
 
-    legal_word = (word_addr >> (ROW_BITS + int'(col_bits))) == '0;
+    legal_word = (word_addr >> (ROW_BITS - int'(seg_bits) + int'(col_bits))) == '0;
   end
 
   // HELPER INVARIANTS
@@ -607,8 +628,16 @@ module fv_bira
     config_held &= dut.fixed_col_mask == DATA_W'(verifying ? active_bits : fixed_bits);
     config_held &= active.row_addr == fixed.row_addr && active.col_bit == fixed.col_bit;
     config_held &= (active.row_en & fixed.row_en) == fixed.row_en && (active.col_en & fixed.col_en) == fixed.col_en;
-    config_held &= dut.row_mask == ROW_W'(ROWS - 1) && dut.col_shift == col_bits && dut.col_high == col_high;
+    config_held &= dut.seg_bits == seg_bits;
+    if (col_high) begin
+      config_held &= int'(dut.line_shift) == ROW_BITS + int'(col_bits) - 2 * int'(seg_bits);
+      config_held &= dut.shift_mask == ~({ROW_W{1'b1}} << seg_bits) && dut.raise_mask == ROW_W'(ROWS - 1);
+    end else begin
+      config_held &= int'(dut.line_shift) == int'(col_bits) - int'(seg_bits);
+      config_held &= dut.shift_mask == ROW_W'(ROWS - 1) && dut.raise_mask == '0;
+    end
     config_held &= !armed || (col_bits >= 3'd2 && col_bits <= 3'd4);
+    config_held &= !armed || seg_bits == 2'd0 || 3'(seg_bits) <= col_bits - 3'd2;
     config_held &= (free_rows & fixed.row_en) == '0 && (free_cols & fixed.col_en) == '0;
   end
 

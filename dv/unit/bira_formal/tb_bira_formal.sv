@@ -78,6 +78,7 @@ module tb_bira_formal;
   // STIMULUS
   int unsigned finishes;
   int unsigned with_committed;
+  int unsigned segmented;  // loads of a type with row segments
   int unsigned reloads;
   int unsigned dropped;
   int unsigned verify_runs;
@@ -119,10 +120,15 @@ module tb_bira_formal;
     repair_state_t s;
     e = type_entry_t'({$urandom, $urandom});
     e.col_bits = 3'($urandom_range(4, 2));
-    e.addr_bits = 4'(3 + int'(e.col_bits));
     e.width = 8'(WIDTH);
     e.spare_rows = chance(85) ? 3'd2 : 3'($urandom_range(1, 0));
     e.spare_cols = chance(85) ? 2'd1 : 2'd0;
+
+    // two row segments: the eight lines are four port rows of two segments each
+    e.row_seg_bits = 2'd0;
+    if (e.col_bits >= 3'd3 && e.spare_rows != 3'd1 && chance(30)) e.row_seg_bits = 2'd1;
+    if (e.row_seg_bits != 2'd0) segmented++;
+    e.addr_bits = 4'(3 - int'(e.row_seg_bits) + int'(e.col_bits));
 
     s = '0;
     for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
@@ -174,11 +180,18 @@ module tb_bira_formal;
     return b;
   endfunction
 
-  function automatic logic [ADDR_W-1:0] address(int unsigned row);
+  // An address on the given line: its port row, and a column whose top bits are the line's segment.
+  function automatic logic [ADDR_W-1:0] address(int unsigned line);
+    int unsigned seg_bits;
+    int unsigned low_bits;
+    int unsigned port_row;
     int unsigned column;
-    column = $urandom_range((1 << current.col_bits) - 1, 0);
-    if (current.col_high) return ADDR_W'((column << 3) | row);
-    return ADDR_W'((row << current.col_bits) | column);
+    seg_bits = int'(current.row_seg_bits);
+    low_bits = int'(current.col_bits) - seg_bits;
+    port_row = line >> seg_bits;
+    column   = ((line & ((1 << seg_bits) - 1)) << low_bits) | $urandom_range((1 << low_bits) - 1, 0);
+    if (current.col_high) return ADDR_W'((column << (3 - seg_bits)) | port_row);
+    return ADDR_W'((port_row << current.col_bits) | column);
   endfunction
 
   // Fails mostly on a few hot rows and one hot bit, so repairable and unrepairable maps both occur.
@@ -281,6 +294,7 @@ module tb_bira_formal;
     exits = 0;
     finishes = 0;
     with_committed = 0;
+    segmented = 0;
     reloads = 0;
     dropped = 0;
     verify_runs = 0;
@@ -301,10 +315,11 @@ module tb_bira_formal;
              with_committed, reloads, dropped, exit_checks, exits);
     $display("bira_formal: %0d verify runs, %0d cycles with a suspect or an uncovered bit, %0d resets", verify_runs,
              suspects, resets);
+    $display("bira_formal: %0d loads with row segments", segmented);
 
     counted = results == finishes && results + resets == runs && repairable > 0 && results > repairable;
     counted &= must_repair > 0 && exit_checks > 0 && exits > 0 && with_committed > 0;
-    counted &= verify_runs > 0 && suspects > 0 && resets > 0;
+    counted &= verify_runs > 0 && suspects > 0 && resets > 0 && segmented > 0;
     if (counted) begin
       $display("TEST PASSED: bira_formal (seed %0d)", seed);
       $finish;
