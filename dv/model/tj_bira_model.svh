@@ -99,7 +99,7 @@ class tj_bira_model;
   int spare_rows;
   int spare_cols;
   bit committed_row[MAX_SPARE_ROWS];
-  int committed_row_addr[MAX_SPARE_ROWS];
+  int committed_row_addr[MAX_SPARE_ROWS];  // line
   bit committed_col[MAX_SPARE_COLS];
   int committed_col_bit[MAX_SPARE_COLS];
   bit free_row[MAX_SPARE_ROWS];
@@ -151,8 +151,10 @@ class tj_bira_model;
   endfunction
 
   // ANALYSIS
+  // Rows and spare rows below are lines and elements, which are port rows and spare rows for a
+  // type without row segments.
   function void word(bit [12:0] addr, bit [143:0] vec);
-    int r = port_row_of(entry, int'(addr));
+    int r = line_of(entry, int'(addr));
     bit [DATA_W-1:0] fail = vec & width_mask;
     if (fail == '0) return;
     words++;
@@ -337,7 +339,7 @@ class tj_bira_model;
   endfunction
 
   function void verify_word(bit [12:0] addr, bit [143:0] vec);
-    int r = port_row_of(entry, int'(addr));
+    int r = line_of(entry, int'(addr));
     int row_spare = -1;
     bit [DATA_W-1:0] fail = vec & width_mask;
 

@@ -114,7 +114,7 @@ class tj_chain_model;
     foreach (cells[c]) if (owner[c] == m) seg[segment_bit[c]] = cells[c];
     for (int i = 0; i < int'(e.spare_rows); i++) begin
       st.row_en[i] = seg[k++];
-      for (int b = 0; b < int'(row_bits_of(e)); b++) st.row_addr[i][b] = seg[k++];
+      for (int b = 0; b < int'(line_bits_of(e)); b++) st.row_addr[i][b] = seg[k++];
     end
     for (int j = 0; j < int'(e.spare_cols); j++) begin
       st.col_en[j] = seg[k++];

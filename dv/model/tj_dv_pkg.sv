@@ -52,7 +52,7 @@ package tj_dv_pkg;
     int mem;
     bit col;  // 1 = spare column
     int spare;
-    int addr;  // row address or bit index
+    int addr;  // line or bit index
   } tj_fuse_record_t;
 
   // ADDRESS MAP
@@ -76,6 +76,52 @@ package tj_dv_pkg;
   function automatic int col_of(type_entry_t e, int addr);
     if (e.col_high) return (addr >> int'(row_bits_of(e))) & (mux_count(e) - 1);
     return addr & (mux_count(e) - 1);
+  endfunction
+
+  // LINES AND ELEMENTS
+  // The row segment of a word is the top row_seg_bits bits of its column field, wherever
+  // col_high places that field.
+  function automatic int seg_count(type_entry_t e);
+    return 1 << int'(e.row_seg_bits);
+  endfunction
+
+  function automatic int seg_positions(type_entry_t e);
+    return mux_count(e) >> int'(e.row_seg_bits);
+  endfunction
+
+  function automatic int segment_of(type_entry_t e, int addr);
+    return col_of(e, addr) >> (int'(e.col_bits) - int'(e.row_seg_bits));
+  endfunction
+
+  function automatic int line_of(type_entry_t e, int addr);
+    return (port_row_of(e, addr) << int'(e.row_seg_bits)) | segment_of(e, addr);
+  endfunction
+
+  function automatic int line_count(type_entry_t e);
+    return 1 << int'(line_bits_of(e));
+  endfunction
+
+  function automatic int line_mask(type_entry_t e);
+    return line_count(e) - 1;
+  endfunction
+
+  // Physical spare rows of a type, and where element i sits in them.
+  function automatic int spare_row_count(type_entry_t e);
+    return int'(e.spare_rows) >> int'(e.row_seg_bits);
+  endfunction
+
+  function automatic int element_row(type_entry_t e, int element);
+    return element >> int'(e.row_seg_bits);
+  endfunction
+
+  function automatic int element_slot(type_entry_t e, int element);
+    return element & (seg_count(e) - 1);
+  endfunction
+
+  // Column position of element i's physical spare row that holds column position col of the
+  // line it replaces.
+  function automatic int element_position(type_entry_t e, int element, int col);
+    return element_slot(e, element) * seg_positions(e) + (col & (seg_positions(e) - 1));
   endfunction
 
   function automatic int phys_row_of(type_entry_t e, int port_row);

@@ -148,7 +148,7 @@ class tj_fuse_model;
   // without spares counts as its one pad bit.
   function int field_offset(int cluster, int mem, bit col, int spare);
     type_entry_t e = entry_of(cluster, mem);
-    int row_entry = 1 + int'(row_bits_of(e));
+    int row_entry = int'(row_entry_w_of(e));
     int offset = 0;
     for (int slot = 0; slot < mems - 1 - mem; slot++) offset += int'(seg_len_of(entry_of(cluster, mems - 1 - slot)));
     return col ? offset + int'(e.spare_rows) * row_entry + spare * COL_ENTRY_W : offset + spare * row_entry;
@@ -277,10 +277,10 @@ class tj_fuse_model;
     end
   endfunction
 
-  // A collar keeps only the row bits of its geometry.
+  // A collar keeps only the line bits of its geometry.
   static function bit [MAX_SPARE_ROWS-1:0][ROW_W-1:0] mask_rows(type_entry_t e,
                                                                bit [MAX_SPARE_ROWS-1:0][ROW_W-1:0] rows);
-    for (int i = 0; i < MAX_SPARE_ROWS; i++) rows[i] &= ROW_W'((1 << int'(row_bits_of(e))) - 1);
+    for (int i = 0; i < MAX_SPARE_ROWS; i++) rows[i] &= ROW_W'(line_mask(e));
     return rows;
   endfunction
 

@@ -6,9 +6,10 @@ class tj_march_model;
     return bg.tile ^ {TILE_W{flip}};
   endfunction
 
-  // Physical rows walked by a pass: the spare rows in a row-map pass, otherwise every row.
+  // Physical rows walked by a pass: port rows 0 to Rs/S - 1 in a row-map pass, otherwise every
+  // row. Physical spare row p then replaces port row p with every element in its own slot.
   function int walk_rows(type_entry_t e, bit row_map);
-    return row_map ? int'(e.spare_rows) : row_count(e);
+    return row_map ? spare_row_count(e) : row_count(e);
   endfunction
 
   function int op_count_of(march_elem_t elem);

@@ -156,7 +156,7 @@ class tj_model;
       void'(run_pass(store, e, SEC_SPARE, 1'b1, rport_of(e, RMODE_ROW_MAP, active), width_mask, FAIL_SPARE_ROW, 0,
                      out, fails));
       foreach (fails[n]) begin
-        int i = port_row_of(e, int'(fails[n].addr));
+        int i = line_of(e, int'(fails[n].addr));
         if (i < rows && !active.row_committed[i]) out.bad_rows[i] = 1'b1;
       end
     end
@@ -332,10 +332,10 @@ class tj_model;
   // REPAIR CHAIN
   // Appends one memory's segment, bit 0 (the first to leave the chain) first.
   static function void chain_segment(type_entry_t e, repair_state_t st, ref bit bits[$]);
-    int row_bits = int'(row_bits_of(e));
+    int line_bits = int'(line_bits_of(e));
     for (int i = 0; i < int'(e.spare_rows); i++) begin
       bits.push_back(st.row_en[i]);
-      for (int k = 0; k < row_bits; k++) bits.push_back(st.row_addr[i][k]);
+      for (int k = 0; k < line_bits; k++) bits.push_back(st.row_addr[i][k]);
     end
     for (int j = 0; j < int'(e.spare_cols); j++) begin
       bits.push_back(st.col_en[j]);
