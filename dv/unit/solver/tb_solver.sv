@@ -5,6 +5,7 @@ module tb_solver;
 
   localparam int RANDOM_CASES = 3000;
   localparam int LARGE_CASES = 400;
+  localparam int SEGMENT_CASES = 2000;
 
   tj_solver solver;
   int unsigned rows[$];
@@ -24,6 +25,17 @@ module tb_solver;
     e.latency = 2'd1;
     e.spare_rows = 3'(spare_rows);
     e.spare_cols = 2'(spare_cols);
+    return e;
+  endfunction
+
+  // 256 words of 16 bits at mux 8 (32 rows) or mux 16 (16 rows), with S row segments
+  function automatic type_entry_t segment_type(int unsigned col_bits, int unsigned row_seg_bits,
+                                               int unsigned spare_rows, int unsigned spare_cols);
+    type_entry_t e;
+
+    e = small_type(spare_rows, spare_cols);
+    e.col_bits = 3'(col_bits);
+    e.row_seg_bits = 2'(row_seg_bits);
     return e;
   endfunction
 
@@ -360,6 +372,135 @@ module tb_solver;
     expect_check("row_out_of_range", 0, e, 4'hF, 2'b11, no_state(), r);
   endtask
 
+  // ROW SEGMENTS
+  // Lines are worked out by hand: at mux 8 with S = 2 a port row r has lines 2r (columns 0 to
+  // 3) and 2r + 1 (columns 4 to 7), at mux 16 with S = 4 lines 4r to 4r + 3.
+  task automatic segment_cases();
+    type_entry_t e;
+    repair_state_t st;
+    repair_state_t r;
+
+    // line formation, both column placements
+    e = segment_type(3, 1, 2, 0);
+    checks++;
+    if (tj_solver::line_of(e, 13'h5B) != 22 || tj_solver::line_of(e, 13'h5E) != 23 || tj_solver::lines_of(e) != 64)
+      note("lines_s2", "port 0x5B is row 11 column 3, line 22, and 0x5E line 23 of 64");
+    e.col_high = 1'b1;
+    checks++;
+    if (tj_solver::line_of(e, 13'h5B) != 54 || tj_solver::line_of(e, 13'hFB) != 55)
+      note("lines_s2_high", "port 0x5B is row 27 column 2, line 54, and 0xFB column 7, line 55");
+    e = segment_type(4, 2, 4, 0);
+    checks++;
+    if (tj_solver::line_of(e, 13'h5B) != 22 || tj_solver::lines_of(e) != 64)
+      note("lines_s4", "port 0x5B is row 5 column 11, line 22 of 64");
+    e.col_high = 1'b1;
+    checks++;
+    if (tj_solver::line_of(e, 13'h5B) != 45) note("lines_s4_high", "port 0x5B is row 11 column 5, line 45");
+    e = small_type(2, 0);
+    checks++;
+    if (tj_solver::line_of(e, 13'h5B) != 22 || tj_solver::lines_of(e) != 64)
+      note("lines_s1", "without row segments the line is the port row");
+
+    // a defect along columns 0 to 3 of row 7 is line 14 alone and takes one element
+    e = segment_type(3, 1, 2, 0);
+    clear_map();
+    for (int col = 0; col < 4; col++) add(14, at(2) | at(col + 8));
+    if (expect_solve("s2_part_of_row", 1, e, 4'h3, 2'b00, no_state())) begin
+      checks++;
+      if ($countones(solver.repair.row_en) != 1 ||
+          solver.repair.row_addr[solver.repair.row_en[1] ? 1 : 0] != 14)
+        note("s2_part_of_row", "not one element on line 14");
+    end
+    void'(expect_solve("s2_part_of_row_one_good", 1, e, 4'h2, 2'b00, no_state()));
+
+    // two defects in the two segments of row 7 take both elements of the one spare row
+    clear_map();
+    add(14, at(1));
+    add(15, at(9));
+    if (expect_solve("s2_two_segments", 1, e, 4'h3, 2'b00, no_state())) begin
+      expect_repair("s2_two_segments", 4'b0011, 2'b00);
+      checks++;
+      if (!(solver.repair.row_addr[0] == 14 && solver.repair.row_addr[1] == 15) &&
+          !(solver.repair.row_addr[0] == 15 && solver.repair.row_addr[1] == 14))
+        note("s2_two_segments", "elements not on lines 14 and 15");
+    end
+    r = '0;
+    r.row_en = 4'b0011;
+    r.row_addr[0] = 15;
+    r.row_addr[1] = 14;
+    expect_check("s2_two_segments_hand", 1, e, 4'h3, 2'b00, no_state(), r);
+    r.row_addr[0] = 14;
+    expect_check("s2_one_line_twice", 0, e, 4'h3, 2'b00, no_state(), r);
+
+    // a third line is one too many for two elements, and one bad element leaves one line only
+    add(18, at(0));
+    void'(expect_solve("s2_three_lines", 0, e, 4'h3, 2'b00, no_state()));
+    clear_map();
+    add(14, at(1));
+    add(15, at(9));
+    void'(expect_solve("s2_two_segments_one_bad", 0, e, 4'h1, 2'b00, no_state()));
+
+    // a spare column on the shared bit still covers both segments
+    e = segment_type(3, 1, 2, 1);
+    clear_map();
+    add(14, at(5));
+    add(15, at(5));
+    add(18, at(5));
+    void'(expect_solve("s2_column_over_segments", 1, e, 4'h3, 2'b01, no_state()));
+    if (expect_solve("s2_column_only", 1, e, 4'h0, 2'b01, no_state()))
+      expect_repair("s2_column_only", 4'b0000, 2'b01);
+    void'(expect_solve("s2_three_lines_no_column", 0, e, 4'h3, 2'b00, no_state()));
+
+    // a defect across the segment boundary (columns 3 and 4 of row 9) is lines 18 and 19
+    e = segment_type(3, 1, 2, 0);
+    clear_map();
+    add(18, at(0) | at(1));
+    add(19, at(0) | at(1));
+    if (expect_solve("s2_across_boundary", 1, e, 4'h3, 2'b00, no_state()))
+      expect_repair("s2_across_boundary", 4'b0011, 2'b00);
+    void'(expect_solve("s2_across_boundary_one_bad", 0, e, 4'h2, 2'b00, no_state()));
+
+    // S = 4: four lines of one port row take the four elements of the one spare row, and a
+    // bad element from the spare test leaves three
+    e = segment_type(4, 2, 4, 0);
+    clear_map();
+    for (int j = 0; j < 4; j++) add(20 + j, at(j));
+    if (expect_solve("s4_whole_row", 1, e, 4'hF, 2'b00, no_state())) expect_repair("s4_whole_row", 4'b1111, 2'b00);
+    void'(expect_solve("s4_whole_row_one_bad", 0, e, 4'b1011, 2'b00, no_state()));
+    clear_map();
+    add(20, at(0));
+    add(27, at(3));
+    add(63, at(15));
+    if (expect_solve("s4_three_rows_one_bad", 1, e, 4'b1011, 2'b00, no_state()))
+      expect_repair("s4_three_rows_one_bad", 4'b1011, 2'b00);
+
+    // committed element 1 on line 21: a fail on line 20 beside it takes any free element, a
+    // fail on line 21 only an element above 1
+    e = segment_type(3, 1, 4, 0);
+    st = '0;
+    st.row_en[1] = 1'b1;
+    st.row_committed[1] = 1'b1;
+    st.row_addr[1] = 21;
+    clear_map();
+    add(20, at(4));
+    if (expect_solve("s2_committed_neighbour", 1, e, 4'b0011, 2'b00, st))
+      expect_repair("s2_committed_neighbour", 4'b0001, 2'b00);
+    add(21, at(4));
+    void'(expect_solve("s2_committed_line_low_only", 0, e, 4'b0011, 2'b00, st));
+    if (expect_solve("s2_committed_line_replaced", 1, e, 4'b0111, 2'b00, st))
+      expect_repair("s2_committed_line_replaced", 4'b0101, 2'b00);
+    r = '0;
+    r.row_en = 4'b0101;
+    r.row_addr[0] = 21;
+    r.row_addr[2] = 20;
+    expect_check("s2_committed_line_under", 0, e, 4'b0111, 2'b00, st, r);
+    r.row_addr[0] = 20;
+    r.row_addr[2] = 21;
+    expect_check("s2_committed_line_over", 1, e, 4'b0111, 2'b00, st, r);
+    r.row_addr[2] = 64;
+    expect_check("s2_line_out_of_range", 0, e, 4'b0111, 2'b00, st, r);
+  endtask
+
   // BRUTE FORCE
   // Tries every assignment of the present spares to the failing rows and bits, or off. A spare
   // placed anywhere else fixes no failing cell, so these candidates are enough.
@@ -402,15 +543,39 @@ module tb_solver;
   endfunction
 
   // RANDOM CROSS-CHECK
+  // The first cases keep the draws of types without row segments. The rest take S = 2 at mux 8
+  // or S = 4 at mux 16, where lines 2r and 2r + 1 (or 4r to 4r + 3) of one port row are
+  // drawn together often.
+  function automatic type_entry_t random_type(int n);
+    int unsigned row_seg_bits;
+
+    if (n < RANDOM_CASES) return small_type($urandom_range(4, 0), $urandom_range(2, 0));
+    row_seg_bits = $urandom_range(2, 1);
+    return segment_type(row_seg_bits + 2, row_seg_bits, row_seg_bits == 1 ? 2 * $urandom_range(2, 0) :
+                        4 * $urandom_range(1, 0), $urandom_range(2, 0));
+  endfunction
+
+  function automatic int unsigned random_line(type_entry_t e);
+    int unsigned lines;
+
+    lines = tj_solver::lines_of(e);
+    if (e.row_seg_bits == 0) return $urandom_range(lines - 1, 0);
+    return $urandom_range(1, 0) ? $urandom_range(lines - 1, 0) : $urandom_range(7, 0) + 8;
+  endfunction
+
   task automatic random_cases();
     int repairable;
     int unrepairable;
+    int segment_repairable;
+    int segment_unrepairable;
     int unsigned row_pool[$];
     int unsigned bit_pool[$];
 
     repairable = 0;
     unrepairable = 0;
-    for (int n = 0; n < RANDOM_CASES; n++) begin
+    segment_repairable = 0;
+    segment_unrepairable = 0;
+    for (int n = 0; n < RANDOM_CASES + SEGMENT_CASES; n++) begin
       type_entry_t e;
       repair_state_t st;
       bit [3:0] row_good;
@@ -419,7 +584,7 @@ module tb_solver;
       bit brute;
       int words;
 
-      e = small_type($urandom_range(4, 0), $urandom_range(2, 0));
+      e = random_type(n);
       row_good = 4'($urandom);
       if ($urandom_range(3, 0) != 0) row_good = 4'hF;
       col_good = 2'($urandom);
@@ -427,7 +592,7 @@ module tb_solver;
 
       row_pool.delete();
       bit_pool.delete();
-      for (int k = $urandom_range(4, 1); k > 0; k--) row_pool.push_back($urandom_range(63, 0));
+      for (int k = $urandom_range(4, 1); k > 0; k--) row_pool.push_back(random_line(e));
       for (int k = $urandom_range(3, 1); k > 0; k--) bit_pool.push_back($urandom_range(15, 0));
 
       // committed spares and leftovers, mostly on the pools
@@ -437,7 +602,7 @@ module tb_solver;
         st.row_en[i] = 1'b1;
         st.row_committed[i] = $urandom_range(3, 0) != 0;
         st.row_addr[i] = $urandom_range(1, 0) ? ROW_W'(row_pool[$urandom_range(row_pool.size() - 1, 0)])
-                                              : ROW_W'($urandom_range(63, 0));
+                                              : ROW_W'(random_line(e));
       end
       for (int j = 0; j < MAX_SPARE_COLS; j++) begin
         if ($urandom_range(2, 0) != 0) continue;
@@ -467,14 +632,22 @@ module tb_solver;
       end else if (solved && !solver.check_repair(e, row_good, col_good, st, rows, vecs, solver.repair)) begin
         note($sformatf("random_%0d", n), {"own repair refused: ", solver.reason});
       end
-      if (solved) repairable++;
+      if (n >= RANDOM_CASES) begin
+        segment_repairable += solved;
+        segment_unrepairable += !solved;
+      end else if (solved) repairable++;
       else unrepairable++;
     end
 
     // both answers must be common, or the cross-check proves little
     if (repairable < RANDOM_CASES / 10 || unrepairable < RANDOM_CASES / 10)
       note("random_balance", $sformatf("%0d repairable, %0d unrepairable", repairable, unrepairable));
+    if (segment_repairable < SEGMENT_CASES / 10 || segment_unrepairable < SEGMENT_CASES / 10)
+      note("segment_balance", $sformatf("%0d repairable, %0d unrepairable", segment_repairable,
+                                        segment_unrepairable));
     $display("solver random cross-check: %0d repairable, %0d unrepairable", repairable, unrepairable);
+    $display("solver random cross-check with row segments: %0d repairable, %0d unrepairable", segment_repairable,
+             segment_unrepairable);
   endtask
 
   // LARGE MAPS
@@ -538,6 +711,7 @@ module tb_solver;
     first_failure = "";
 
     hand_cases();
+    segment_cases();
     random_cases();
     large_cases();
 
