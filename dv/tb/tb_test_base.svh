@@ -201,7 +201,7 @@ class tb_test;
       return;
     foreach (out.fails[n])
       if (out.fails[n].phase == FAIL_ARRAY && out.fails[n].round == out.retries) begin
-        rows.push_back(port_row_of(out.entry, int'(out.fails[n].addr)));
+        rows.push_back(tj_solver::line_of(out.entry, out.fails[n].addr));
         vecs.push_back(out.fails[n].vec);
       end
     row_good = ~seen.bad_rows;
