@@ -30,6 +30,13 @@ module tb_model;
     return e;
   endfunction
 
+  function automatic type_entry_t segment_type(int addr_bits, int width, int col_bits, int row_seg_bits, int rows,
+                                               int cols, bit col_high = 0, int key = 0);
+    type_entry_t e = make_type(addr_bits, width, col_bits, rows, cols, col_high, key);
+    e.row_seg_bits = 2'(row_seg_bits);
+    return e;
+  endfunction
+
   function automatic bit [DATA_W-1:0] bits_of(int a, int b = -1, int c = -1);
     bit [DATA_W-1:0] v = '0;
     v[a] = 1'b1;
@@ -53,6 +60,44 @@ module tb_model;
     e.col_high = 1;
     check(port_row_of(e, 'h5B) == 27 && col_of(e, 'h5B) == 1, "port address 0x5B high column bits");
     check(port_addr_of(e, 27, 1) == 'h5B, "port address of row 27 column 1, high column bits");
+  endtask
+
+  // LINES AND ELEMENTS
+  // At mux 8 with S = 2 port row r holds lines 2r (columns 0 to 3) and 2r + 1 (columns 4 to 7),
+  // at mux 16 with S = 4 lines 4r to 4r + 3.
+  task automatic test_lines();
+    type_entry_t e = segment_type(8, 16, 3, 1, 4, 0);
+    type_entry_t types[$];
+
+    check(line_of(e, 'h5B) == 22 && segment_of(e, 'h5B) == 0, "S = 2: 0x5B is row 11 column 3, line 22");
+    check(line_of(e, 'h5E) == 23 && segment_of(e, 'h5E) == 1, "S = 2: 0x5E is row 11 column 6, line 23");
+    check(line_count(e) == 64 && seg_positions(e) == 4 && spare_row_count(e) == 2, "S = 2: 64 lines, two spare rows");
+    check(element_row(e, 3) == 1 && element_slot(e, 3) == 1 && element_row(e, 2) == 1 && element_slot(e, 2) == 0,
+          "S = 2: elements 2 and 3 in spare row 1");
+    check(element_position(e, 1, 6) == 6 && element_position(e, 0, 6) == 2 && element_position(e, 2, 1) == 1,
+          "S = 2: column 6 from position 6 of element 1, position 2 of element 0");
+    e.col_high = 1;
+    check(line_of(e, 'h5B) == 54 && line_of(e, 'hFB) == 55, "S = 2 high column bits: 0x5B line 54, 0xFB line 55");
+
+    e = segment_type(8, 16, 4, 2, 4, 0);
+    check(line_of(e, 'h5B) == 22 && segment_of(e, 'h5B) == 2, "S = 4: 0x5B is row 5 column 11, line 22");
+    check(spare_row_count(e) == 1 && element_row(e, 3) == 0, "S = 4: one spare row");
+    check(element_position(e, 3, 13) == 13 && element_position(e, 1, 13) == 5 && element_position(e, 0, 2) == 2,
+          "S = 4: column 13 from position 13 of element 3, position 5 of element 1");
+    e.col_high = 1;
+    check(line_of(e, 'h5B) == 45, "S = 4 high column bits: 0x5B is row 11 column 5, line 45");
+    e = make_type(8, 16, 2, 2, 0);
+    check(line_of(e, 'h5B) == 22 && line_count(e) == 64 && spare_row_count(e) == 2, "S = 1: the line is the port row");
+
+    // the solver forms lines on its own, so the two must agree on every address
+    types = '{segment_type(8, 16, 3, 1, 2, 0), segment_type(9, 16, 3, 1, 2, 0, 1), segment_type(10, 8, 4, 2, 4, 0),
+              segment_type(10, 8, 4, 2, 4, 0, 1), segment_type(10, 8, 4, 1, 4, 0, 1), make_type(9, 8, 3, 2, 0, 1)};
+    foreach (types[k]) begin
+      int disagree = 0;
+      for (int a = 0; a < (1 << int'(types[k].addr_bits)); a++)
+        disagree += line_of(types[k], a) != int'(tj_solver::line_of(types[k], ADDR_W'(a)));
+      check(disagree == 0, $sformatf("type %0d: model and solver lines differ on %0d addresses", k, disagree));
+    end
   endtask
 
   // MARCH SEQUENCE
@@ -103,6 +148,17 @@ module tb_model;
     e.col_high = 1;
     march.predict(e, elem, bg, section_range(2, 2), 1'b0, ops);
     check(ops[2].addr == 'h02 && ops[32].addr == 'h13, "high column bits: row 1 at 0x02, column 1 at 0x13");
+
+    // row-map passes walk Rs/S port rows: two at S = 2, one at S = 4
+    e = segment_type(8, 16, 3, 1, 4, 0);
+    march.predict(e, elem, bg, section_range(4, 4), 1'b1, ops);
+    check(ops.size() == 16 && march.section_cycles(e, elem, section_range(4, 4), 1'b1) == 16,
+          "S = 2 row-map pass over two rows of 8");
+    check(ops[0].addr == 'h0F && ops[15].addr == 'h00, "S = 2 row-map pass from row 1 column 7 down");
+    e = segment_type(8, 16, 4, 2, 4, 0, 0, 'h3);
+    march.predict(e, elem, bg, section_range(4, 4), 1'b1, ops);
+    check(ops.size() == 16 && ops[0].addr == 'h0F && ops[15].addr == 'h00 && ops[8].addr == 'h07,
+          "S = 4 row-map pass over port row 0 alone");
   endtask
 
   // FAULTS AND CELLS
@@ -310,6 +366,102 @@ module tb_model;
     check(rows == 4'b0010 && cols == 2'b10 && uncovered, "verify: fail outside every spare");
   endtask
 
+  // ANALYZER ON LINES
+  // Worked by hand from the analyzer's rules. Three failing bits with two spare columns make a
+  // word must-repair.
+  task automatic test_bira_segments();
+    tj_bira_model bira = new();
+    type_entry_t e = segment_type(10, 16, 3, 1, 2, 2);  // 128 rows, lines 2r and 2r + 1
+    repair_state_t st = '0;
+    repair_state_t repair;
+    bit ok;
+    bit [3:0] rows;
+    bit [1:0] cols;
+    bit uncovered;
+
+    // a defect along columns 0 to 3 of row 5 is line 10 and takes element 0
+    bira.load(e, 4'hF, 2'h3, st);
+    for (int col = 0; col < 4; col++) bira.word(port_addr_of(e, 5, col), bits_of(0, 1, 2));
+    bira.finish(ok, repair);
+    check(ok && repair.row_en == 4'b0001 && repair.row_addr[0] == 10 && repair.col_en == 0,
+          "S = 2: part of row 5 repaired by element 0 on line 10");
+
+    // defects in both segments of row 5 take both elements of the spare row
+    bira.load(e, 4'hF, 2'h3, st);
+    bira.word(port_addr_of(e, 5, 1), bits_of(0, 1, 2));
+    bira.word(port_addr_of(e, 5, 6), bits_of(4, 5, 6));
+    bira.finish(ok, repair);
+    check(ok && repair.row_en == 4'b0011 && repair.row_addr[0] == 10 && repair.row_addr[1] == 11 && repair.col_en == 0,
+          "S = 2: lines 10 and 11 on elements 0 and 1");
+
+    // the same map without row segments is one spare row
+    e.row_seg_bits = 2'd0;
+    bira.load(e, 4'hF, 2'h3, st);
+    bira.word(port_addr_of(e, 5, 1), bits_of(0, 1, 2));
+    bira.word(port_addr_of(e, 5, 6), bits_of(4, 5, 6));
+    bira.finish(ok, repair);
+    check(ok && repair.row_en == 4'b0001 && repair.row_addr[0] == 5, "S = 1: row 5 on spare row 0");
+    e.row_seg_bits = 2'd1;
+
+    // a defect across the segment boundary (columns 3 and 4 of row 9) needs two elements
+    bira.load(e, 4'hF, 2'h3, st);
+    bira.word(port_addr_of(e, 9, 3), bits_of(7, 8, 9));
+    bira.word(port_addr_of(e, 9, 4), bits_of(7, 8, 9));
+    bira.finish(ok, repair);
+    check(ok && repair.row_en == 4'b0011 && repair.row_addr[0] == 18 && repair.row_addr[1] == 19,
+          "S = 2: lines 18 and 19 across the boundary");
+    bira.load(e, 4'b1101, 2'h3, st);
+    bira.word(port_addr_of(e, 9, 3), bits_of(7, 8, 9));
+    check(!bira.all_failed(), "S = 2, element 1 bad: line 18 fits");
+    bira.word(port_addr_of(e, 9, 4), bits_of(7, 8, 9));
+    check(bira.all_failed(), "S = 2, element 1 bad: line 19 has no element");
+
+    // committed element 1 on line 21: its replacement goes above it, the neighbouring line to
+    // element 0
+    e = segment_type(10, 16, 3, 1, 4, 0);
+    st = '0;
+    st.row_en[1] = 1'b1;
+    st.row_committed[1] = 1'b1;
+    st.row_addr[1] = 21;
+    bira.load(e, 4'hF, 2'h0, st);
+    bira.word(port_addr_of(e, 10, 5), bits_of(3));
+    bira.word(port_addr_of(e, 10, 2), bits_of(3));
+    bira.finish(ok, repair);
+    check(ok && repair.row_en == 4'b0101 && repair.row_addr[2] == 21 && repair.row_addr[0] == 20,
+          "S = 2: committed element 1 replaced by element 2, line 20 on element 0");
+    bira.load(e, 4'b0011, 2'h0, st);
+    bira.word(port_addr_of(e, 10, 5), bits_of(3));
+    check(bira.all_failed(), "S = 2: no free element above committed element 1");
+
+    // S = 4 with the column bits above the row bits: columns 12 to 15 of row 33 are line 135
+    e = segment_type(10, 16, 4, 2, 4, 0, 1);
+    st = '0;
+    bira.load(e, 4'hF, 2'h0, st);
+    bira.word(port_addr_of(e, 33, 13), bits_of(1));
+    bira.word(port_addr_of(e, 33, 12), bits_of(2));
+    bira.word(port_addr_of(e, 33, 0), bits_of(1));
+    bira.finish(ok, repair);
+    check(port_addr_of(e, 33, 13) == 'h361 && ok && repair.row_en == 4'b0011 && repair.row_addr[0] == 135 &&
+          repair.row_addr[1] == 132, "S = 4 high column bits: lines 135 and 132");
+
+    // verify classification by line
+    e = segment_type(10, 16, 3, 1, 2, 2);
+    st = '0;
+    st.row_en = 4'b0011;
+    st.row_addr[0] = 10;
+    st.row_addr[1] = 11;
+    bira.load_verify(e, st);
+    bira.verify_word(port_addr_of(e, 5, 6), bits_of(2));
+    bira.suspects(rows, cols, uncovered);
+    check(rows == 4'b0010 && cols == 0 && !uncovered, "S = 2 verify: column 6 of row 5 suspects element 1");
+    bira.verify_word(port_addr_of(e, 5, 1), bits_of(2));
+    bira.suspects(rows, cols, uncovered);
+    check(rows == 4'b0011 && !uncovered, "S = 2 verify: column 1 of row 5 suspects element 0");
+    bira.verify_word(port_addr_of(e, 6, 0), bits_of(2));
+    bira.suspects(rows, cols, uncovered);
+    check(rows == 4'b0011 && uncovered, "S = 2 verify: row 6 is uncovered");
+  endtask
+
   // ANALYZER AGAINST THE EXHAUSTIVE SOLVER
   // Small random fail maps over a few rows and bits, so that spares run short often, with
   // random committed and bad spares.
@@ -367,6 +519,75 @@ module tb_model;
       agree_repairable += ok && solvable;
     end
     $display("%0d random fail maps, %0d repairable", cases, agree_repairable);
+  endtask
+
+  // The same with row segments: S = 2 at mux 8 or S = 4 at mux 16, lines drawn from two port
+  // rows so that segments of one row meet, and each word placed at a random column of its
+  // line. The solver forms the lines from the addresses on its own.
+  task automatic test_bira_random_segments(int cases);
+    tj_bira_model bira = new();
+    tj_solver solver = new();
+    int repairable = 0;
+    void'($urandom(11));
+    for (int n = 0; n < cases; n++) begin
+      int row_seg_bits = $urandom_range(1, 2);
+      int segs = 1 << row_seg_bits;
+      type_entry_t e = segment_type(8 + $urandom_range(0, 2), 8 + $urandom_range(0, 8), row_seg_bits + 2,
+                                    row_seg_bits, segs * $urandom_range(0, 4 / segs), $urandom_range(0, 2),
+                                    $urandom_range(1));
+      repair_state_t st = '0;
+      bit [3:0] row_good = 4'($urandom);
+      bit [1:0] col_good = 2'($urandom);
+      int unsigned fail_lines[$];
+      bit [143:0] vecs[$];
+      bit [ADDR_W-1:0] addrs[$];
+      int port_rows[2];
+      int line_pool[4];
+      bit ok;
+      bit solvable;
+      repair_state_t repair;
+
+      if ($urandom_range(3) == 0) row_good = 4'hF;
+      if ($urandom_range(3) == 0) col_good = 2'h3;
+      foreach (port_rows[k]) port_rows[k] = $urandom_range(row_count(e) - 1);
+      foreach (line_pool[k]) line_pool[k] = port_rows[$urandom_range(1)] * segs + $urandom_range(segs - 1);
+      for (int i = 0; i < int'(e.spare_rows); i++)
+        if ($urandom_range(2) == 0) begin
+          st.row_en[i] = 1'b1;
+          st.row_committed[i] = $urandom_range(1);
+          st.row_addr[i] = ROW_W'(line_pool[$urandom_range(3)]);
+        end
+      for (int j = 0; j < int'(e.spare_cols); j++)
+        if ($urandom_range(2) == 0) begin
+          st.col_en[j] = 1'b1;
+          st.col_committed[j] = $urandom_range(1);
+          st.col_bit[j] = BIT_W'($urandom_range(3));
+        end
+
+      repeat ($urandom_range(1, 7)) begin
+        bit [143:0] vec = '0;
+        int line = $urandom_range(3) != 0 ? line_pool[$urandom_range(3)] : $urandom_range(line_count(e) - 1);
+        int col = (line % segs) * seg_positions(e) + $urandom_range(seg_positions(e) - 1);
+        bit [ADDR_W-1:0] addr = ADDR_W'(port_addr_of(e, line / segs, col));
+        repeat ($urandom_range(1, 3)) vec[$urandom_range(1) ? $urandom_range(3) : $urandom_range(int'(e.width) - 1)] = 1;
+        addrs.push_back(addr);
+        fail_lines.push_back(tj_solver::line_of(e, addr));
+        vecs.push_back(vec);
+      end
+
+      bira.load(e, row_good, col_good, st);
+      foreach (vecs[k]) bira.word(addrs[k], vecs[k]);
+      bira.finish(ok, repair);
+      solvable = solver.solve_map(e, row_good, col_good, st, fail_lines, vecs);
+      check(ok == solvable, $sformatf("segmented case %0d: analyzer says %0d, solver %0d", n, ok, solvable));
+      if (ok)
+        check(solver.check_repair(e, row_good, col_good, st, fail_lines, vecs, repair),
+              $sformatf("segmented case %0d: repair refused (%s)", n, solver.reason));
+      repairable += ok && solvable;
+    end
+    check(repairable > cases / 10 && repairable < cases - cases / 10,
+          $sformatf("segmented maps: %0d of %0d repairable", repairable, cases));
+    $display("%0d segmented fail maps, %0d repairable", cases, repairable);
   endtask
 
   // GROUP FLOW
@@ -530,6 +751,155 @@ module tb_model;
     end
   endtask
 
+  // ROW SEGMENTS IN THE GROUP FLOW
+  // A spare-row cell is placed at its physical spare row, column position and bit, and slot k
+  // of a spare row holds positions 4k to 4k + 3 at mux 8 with S = 2.
+  task automatic test_segment_flow();
+    tj_model model = new();
+    tj_solver solver = new();
+    tj_mem_outcome out;
+    phase_sel_t all_phases = '0;
+    background_t [BACKGROUNDS-1:0] backgrounds = '0;
+    type_entry_t e;
+
+    all_phases.spare = 1;
+    all_phases.array = 1;
+    all_phases.repair = 1;
+    all_phases.verify = 1;
+    model.set_program(march_c_minus(), backgrounds, section_range(0, 5), section_range(0, 5), section_range(0, 5));
+    model.budget = 100;
+
+    // Two spare rows of two elements. Position 5 of spare row 0 is element 1's, so the spare
+    // test marks element 1 alone. Lines 14 and 15 (both segments of row 7) go to elements 0
+    // and 2.
+    e = segment_type(8, 16, 3, 1, 4, 0);
+    model.types[0] = e;
+    void'(model.faults[0][0].add_cell(STUCK1, 7, 1, 2));
+    void'(model.faults[0][0].add_cell(STUCK1, 7, 6, 3));
+    void'(model.faults[0][0].add_spare_row_cell(STUCK1, 0, 5, 0));
+    out = model.predict_memory(0, 0, all_phases);
+    check(out.verdict == VERDICT_REPAIRED && out.bad_rows == 4'b0010 && out.retries == 0,
+          $sformatf("S = 2 flow: %s", out.describe()));
+    check(out.final_state.row_en == 4'b0101 && out.final_state.row_addr[0] == 14 && out.final_state.row_addr[2] == 15,
+          "S = 2 flow: lines 14 and 15 on elements 0 and 2");
+    check(out.result.new_rows == 4'b0101 && out.result.bad_rows == 4'b0010, "S = 2 flow: result word");
+    check(out.fails.size() > 0 && out.fails[0].phase == FAIL_SPARE_ROW && line_of(e, out.fails[0].addr) == 1,
+          "S = 2 flow: spare test fail on line 1");
+
+    // one spare row: its other element still repairs line 18, but not lines 18 and 19
+    e = segment_type(8, 16, 3, 1, 2, 0);
+    model.types[1] = e;
+    model.type_map[0][1] = 1;
+    model.type_map[0][2] = 1;
+    void'(model.faults[0][1].add_spare_row_cell(STUCK1, 0, 6, 0));
+    void'(model.faults[0][1].add_cell(STUCK1, 9, 2, 5));
+    out = model.predict_memory(0, 1, all_phases);
+    check(out.verdict == VERDICT_REPAIRED && out.bad_rows == 4'b0010 && out.final_state.row_en == 4'b0001 &&
+          out.final_state.row_addr[0] == 18, $sformatf("S = 2, one spare row: %s", out.describe()));
+    void'(model.faults[0][2].add_spare_row_cell(STUCK1, 0, 6, 0));
+    void'(model.faults[0][2].add_cell(STUCK1, 9, 2, 5));
+    void'(model.faults[0][2].add_cell(STUCK1, 9, 5, 5));
+    out = model.predict_memory(0, 2, all_phases);
+    check(out.verdict == VERDICT_UNREPAIRABLE && out.bad_rows == 4'b0010 && out.final_state == '0,
+          $sformatf("S = 2, one spare row, two lines: %s", out.describe()));
+    begin
+      int unsigned lines[$] = '{18, 19};
+      bit [143:0] vecs[$] = '{bits_of(5), bits_of(5)};
+      check(!solver.solve_map(e, 4'b1101, 2'b00, '0, lines, vecs), "solver: lines 18 and 19 with element 1 bad");
+    end
+
+    // S = 4 at mux 16: position 9 of the one spare row is element 2's
+    e = segment_type(8, 16, 4, 2, 4, 1);
+    model.types[2] = e;
+    model.type_map[0][3] = 2;
+    void'(model.faults[0][3].add_spare_row_cell(STUCK0, 0, 9, 7));
+    void'(model.faults[0][3].add_cell(STUCK1, 3, 0, 1));
+    void'(model.faults[0][3].add_cell(STUCK1, 3, 1, 1));
+    void'(model.faults[0][3].add_cell(STUCK1, 3, 2, 4));
+    void'(model.faults[0][3].add_cell(STUCK1, 3, 3, 4));
+    out = model.predict_memory(0, 3, all_phases);
+    check(out.verdict == VERDICT_REPAIRED && out.bad_rows == 4'b0100 && out.final_state.row_en == 4'b0001 &&
+          out.final_state.row_addr[0] == 12 && out.final_state.col_en == 0,
+          $sformatf("S = 4: columns 0 to 3 of row 3 on element 0: %s", out.describe()));
+  endtask
+
+  // CHAIN AND FUSE WITH ROW SEGMENTS
+  // S = 2 at 256 x 16, mux 8: a spare row entry is an enable and six line bits, and a segment
+  // with two elements and one column is 2 x 7 + 9 = 23 bits.
+  task automatic test_segment_chain_and_fuse();
+    tj_model model = new();
+    tj_chain_model chain = new();
+    tj_fuse_model fuse = new();
+    type_entry_t e = segment_type(8, 16, 3, 1, 2, 1);
+    type_entry_t collars[$];
+    type_entry_t types[TYPES];
+    repair_state_t st = '0;
+    repair_state_t states[$];
+    repair_state_t merged[int];
+    repair_state_t read_back;
+    tj_fuse_record_t records[$];
+    bit bits[$];
+    bit expected[$] = '{1, 1, 1, 0, 1, 0, 1, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0, 0, 0, 0, 1};
+
+    // segment bits, and the chain's read-back of them
+    st.row_en[0] = 1'b1;
+    st.row_addr[0] = 'h2B;
+    st.col_en[0] = 1'b1;
+    st.col_bit[0] = 'h81;
+    model.chain_segment(e, st, bits);
+    check(bits == expected && seg_len_of(e) == 23, "S = 2 chain segment bits");
+    collars.push_back(e);
+    states.push_back(st);
+    chain.build(collars, 23);
+    chain.capture(states, 1'b0);
+    read_back = chain.collar_state(0);
+    check(read_back.row_en == 4'b0001 && read_back.row_addr[0] == 'h2B && read_back.col_en == 2'b01 &&
+          read_back.col_bit[0] == 'h81 && read_back.row_committed == 4'b0001, "S = 2 chain read-back keeps line bit 5");
+
+    // field offsets: memory 1 in slot 0, memory 0 in slot 1
+    foreach (types[t]) types[t] = '0;
+    types[0] = e;
+    fuse.set_layout(1, 2, types, '0);
+    check(fuse.field_offset(0, 1, 0, 1) == 7 && fuse.field_offset(0, 1, 1, 0) == 14 &&
+          fuse.field_offset(0, 0, 0, 0) == 23 && fuse.field_offset(0, 0, 1, 0) == 37, "S = 2 field offsets");
+
+    // a pass and its merge keep every line bit
+    model.mems = 2;
+    model.types[0] = e;
+    model.start_state[0][1].row_en[1] = 1'b1;
+    model.start_state[0][1].row_addr[1] = 'h3F;
+    model.start_state[0][0].row_en[0] = 1'b1;
+    model.start_state[0][0].row_addr[0] = 'h21;
+    model.start_state[0][0].col_en[0] = 1'b1;
+    model.start_state[0][0].col_bit[0] = 4;
+    model.pass_records(records);
+    check(records.size() == 3, $sformatf("S = 2: %0d records", records.size()));
+    if (records.size() == 3)
+      check(records[0] == tj_fuse_record_t'{0, 1, 0, 1, 'h3F} && records[1] == tj_fuse_record_t'{0, 0, 0, 0, 'h21} &&
+            records[2] == tj_fuse_record_t'{0, 0, 1, 0, 4}, "S = 2 records in pass order");
+    check(tj_fuse_model::record_word(records[0]) == 24'h07_E801 &&
+          tj_fuse_model::record_of(24'hFF_E001) == tj_fuse_record_t'{0, 1, 0, 0, 'h7FF}, "record line field [23:13]");
+    check(fuse.append(records) == 0, "S = 2 pass placed at bit 0");
+    fuse.merge(merged);
+    check(merged[1].row_en == 4'b0010 && merged[1].row_addr[1] == 'h3F && merged[0].row_addr[0] == 'h21 &&
+          merged[0].col_bit[0] == 4 && merged[0].row_committed == 4'b0001, "S = 2 merge keeps line bit 5");
+  endtask
+
+  // TEST TIME WITH ROW SEGMENTS
+  // March C- has 10 operations per address. The row pass of Rs = 4 covers two rows of 8 at
+  // S = 2 and one row of 16 at S = 4, and the column pass every word.
+  task automatic test_segment_time();
+    tj_model model = new();
+    phase_sel_t spare_only = '0;
+    background_t [BACKGROUNDS-1:0] backgrounds = '0;
+    spare_only.spare = 1;
+    model.set_program(march_c_minus(), backgrounds, section_range(0, 5), section_range(0, 5), section_range(0, 5));
+    check(model.group_time(segment_type(8, 16, 3, 1, 4, 0), spare_only) == 160, "S = 2 spare rows: 160 cycles");
+    check(model.group_time(segment_type(8, 16, 3, 1, 4, 1), spare_only) == 160 + 2560, "S = 2 with a column");
+    check(model.group_time(segment_type(8, 16, 4, 2, 4, 0), spare_only) == 160, "S = 4 spare rows: 160 cycles");
+    check(model.group_time(make_type(8, 16, 3, 4, 0), spare_only) == 320, "S = 1 spare rows: 320 cycles");
+  endtask
+
   // LOWER BOUNDS OF THE FIXED MIXES
   task automatic test_mixes();
     tj_model model = new();
@@ -555,12 +925,18 @@ module tb_model;
 
   initial begin
     test_address_map();
+    test_lines();
     test_march();
     test_faults();
     test_bira();
+    test_bira_segments();
     test_bira_random(3000);
+    test_bira_random_segments(3000);
     test_flow();
+    test_segment_flow();
     test_chain_and_fuse();
+    test_segment_chain_and_fuse();
+    test_segment_time();
     test_mixes();
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) begin
