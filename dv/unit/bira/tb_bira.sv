@@ -24,16 +24,29 @@ module tb_bira;
       return 1 << row_bits_of(entry);
     endfunction
 
+    function int unsigned line_count();
+      return 1 << line_bits_of(entry);
+    endfunction
+
+    // The line of a word: its port row and the top row_seg_bits bits of its column field.
     function int unsigned row_of(bit [ADDR_W-1:0] addr);
       int unsigned row_bits = row_bits_of(entry);
       int unsigned a = addr;
-      if (entry.col_high) return a & ((1 << row_bits) - 1);
-      return (a >> entry.col_bits) & ((1 << row_bits) - 1);
+      int unsigned row = entry.col_high ? a & ((1 << row_bits) - 1) : (a >> entry.col_bits) & ((1 << row_bits) - 1);
+      int unsigned col = entry.col_high ? a >> row_bits : a & ((1 << entry.col_bits) - 1);
+      return (row << entry.row_seg_bits) | (col >> (entry.col_bits - entry.row_seg_bits));
     endfunction
 
     function bit [ADDR_W-1:0] addr_at(int unsigned row, int unsigned col);
       if (entry.col_high) return ADDR_W'((col << row_bits_of(entry)) | row);
       return ADDR_W'((row << entry.col_bits) | col);
+    endfunction
+
+    // Column position t of a line.
+    function bit [ADDR_W-1:0] addr_in_line(int unsigned line, int unsigned t);
+      int unsigned low_bits = entry.col_bits - entry.row_seg_bits;
+      int unsigned segment = line & ((1 << entry.row_seg_bits) - 1);
+      return addr_at(line >> entry.row_seg_bits, (segment << low_bits) | t);
     endfunction
 
     function void add_word(bit [ADDR_W-1:0] addr, bit [DATA_W-1:0] vec, int unsigned gap = 0);
@@ -45,11 +58,12 @@ module tb_bira;
     function string describe();
       string text;
       text = $sformatf(
-          "%s: addr_bits %0d col_bits %0d col_high %0d width %0d Rs %0d Cs %0d row_good %b col_good %b",
+          "%s: addr_bits %0d col_bits %0d col_high %0d row_seg_bits %0d width %0d Rs %0d Cs %0d row_good %b col_good %b",
           name,
           entry.addr_bits,
           entry.col_bits,
           entry.col_high,
+          entry.row_seg_bits,
           entry.width,
           entry.spare_rows,
           entry.spare_cols,
@@ -69,7 +83,7 @@ module tb_bira;
       for (int i = 0; i < MAX_SPARE_ROWS; i++) text = {text, $sformatf(" r%0d=%0d", i, state.row_addr[i])};
       for (int j = 0; j < MAX_SPARE_COLS; j++) text = {text, $sformatf(" c%0d=%0d", j, state.col_bit[j])};
       foreach (addrs[n])
-      text = {text, $sformatf("\n  word %0d: addr 0x%0h row %0d vec %0h", n, addrs[n], row_of(addrs[n]), vecs[n])};
+      text = {text, $sformatf("\n  word %0d: addr 0x%0h line %0d vec %0h", n, addrs[n], row_of(addrs[n]), vecs[n])};
       return text;
     endfunction
   endclass
@@ -78,6 +92,7 @@ module tb_bira;
   class bira_gen;
     int unsigned max_rows;
     int unsigned max_cols;
+    bit row_segments;  // random and committed maps draw types with row segments
 
     function new(int unsigned max_rows, int unsigned max_cols);
       this.max_rows = max_rows;
@@ -109,6 +124,15 @@ module tb_bira;
       return e;
     endfunction
 
+    // The most row segments the column mux allows, fewer where Rs is not a multiple of S.
+    function void add_segments(bira_case c);
+      int unsigned row_seg_bits;
+      if (!row_segments) return;
+      row_seg_bits = pick(0, c.entry.col_bits - 2 > MAX_ROW_SEG_BITS ? MAX_ROW_SEG_BITS : c.entry.col_bits - 2);
+      while (row_seg_bits > 0 && c.entry.spare_rows % (1 << row_seg_bits) != 0) row_seg_bits--;
+      c.entry.row_seg_bits = 2'(row_seg_bits);
+    endfunction
+
     // spare flags, committed spares and stray enables as the collar could hold them
     function void random_spares(bira_case c, int unsigned committed_percent, int unsigned bad_percent);
       c.state = '0;
@@ -116,7 +140,7 @@ module tb_bira;
       c.col_good = '1;
       for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
         c.row_good[i] = !chance(bad_percent);
-        c.state.row_addr[i] = ROW_W'(pick(0, c.row_count() - 1));
+        c.state.row_addr[i] = ROW_W'(pick(0, c.line_count() - 1));
         if (chance(committed_percent)) begin
           c.state.row_en[i] = 1'b1;
           c.state.row_committed[i] = 1'b1;
@@ -155,7 +179,8 @@ module tb_bira;
       cols  = 1 << c.entry.col_bits;
       width = c.entry.width;
       for (int n = 0; n < 8; n++) row_pool.push_back(pick(0, c.row_count() - 1));
-      for (int i = 0; i < MAX_SPARE_ROWS; i++) if (chance(50)) row_pool.push_back(c.state.row_addr[i]);
+      for (int i = 0; i < MAX_SPARE_ROWS; i++)
+      if (chance(50)) row_pool.push_back(c.state.row_addr[i] >> c.entry.row_seg_bits);
       for (int n = 0; n < 6; n++) bit_pool.push_back(pick(0, width - 1));
       for (int j = 0; j < MAX_SPARE_COLS; j++)
       if (chance(50) && c.state.col_bit[j] < width) bit_pool.push_back(c.state.col_bit[j]);
@@ -222,6 +247,7 @@ module tb_bira;
       int unsigned cols;
       c.name  = name;
       c.entry = random_entry(pick(1, max_rows), pick(0, max_cols));
+      add_segments(c);
       random_spares(c, 60, chance(30) ? 20 : 0);
       cols = 1 << c.entry.col_bits;
       for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
@@ -229,7 +255,7 @@ module tb_bira;
           repeat (pick(
               1, 2
           )) begin
-            bit [ADDR_W-1:0] a = c.addr_at(c.state.row_addr[i], pick(0, cols - 1));
+            bit [ADDR_W-1:0] a = c.addr_in_line(c.state.row_addr[i], pick(0, (cols >> c.entry.row_seg_bits) - 1));
             repeat (pick(1, 3)) cells[a][pick(0, c.entry.width-1)] = 1'b1;
           end
         end
@@ -249,6 +275,7 @@ module tb_bira;
       bira_case c = new();
       c.name  = name;
       c.entry = random_entry(spare_rows, spare_cols);
+      add_segments(c);
       random_spares(c, chance(30) ? 30 : 0, chance(50) ? 20 : 0);
       random_fails(c);
       return c;
@@ -926,6 +953,8 @@ module tb_bira;
 
     full = new("full", lane_full, sys_full, MAX_SPARE_ROWS, MAX_SPARE_COLS);
     formal = new("formal", lane_formal, sys_formal, 2, 1);
+    full.gen.row_segments = $test$plusargs("row_segments");
+    formal.gen.row_segments = full.gen.row_segments;
     full_test = new(full);
     formal_test = new(formal);
     envs = '{full, formal};
