@@ -93,6 +93,7 @@ module tb_bira;
     int unsigned max_rows;
     int unsigned max_cols;
     bit row_segments;  // random and committed maps draw types with row segments
+    int unsigned segmented;  // maps drawn with S > 1
 
     function new(int unsigned max_rows, int unsigned max_cols);
       this.max_rows = max_rows;
@@ -131,6 +132,7 @@ module tb_bira;
       row_seg_bits = pick(0, c.entry.col_bits - 2 > MAX_ROW_SEG_BITS ? MAX_ROW_SEG_BITS : c.entry.col_bits - 2);
       while (row_seg_bits > 0 && c.entry.spare_rows % (1 << row_seg_bits) != 0) row_seg_bits--;
       c.entry.row_seg_bits = 2'(row_seg_bits);
+      segmented += row_seg_bits != 0;
     endfunction
 
     // spare flags, committed spares and stray enables as the collar could hold them
@@ -1011,6 +1013,13 @@ module tb_bira;
                envs[k].label, envs[k].cases, envs[k].repaired, envs[k].replacements, envs[k].unrepairable);
       $display("%s %s: %0d with committed spares, %0d early exits, %0d checks", name, envs[k].label,
                envs[k].with_committed, envs[k].early_stops, envs[k].checks);
+    end
+    if (full.gen.row_segments) begin
+      $display("%s: %0d and %0d maps with row segments", name, full.gen.segmented, formal.gen.segmented);
+      if (full.gen.segmented == 0) begin
+        errors++;
+        first_error = "no map with row segments";
+      end
     end
     $display("%s: %0d errors (seed %0d)", name, errors, seed);
     if (errors == 0 && full.checks > 0) begin
