@@ -245,6 +245,7 @@ class tb_env;
     w[17:16] = e.latency;
     w[22:20] = e.spare_rows;
     w[25:24] = e.spare_cols;
+    w[27:26] = e.row_seg_bits;
     w[28] = e.col_high;
     return w;
   endfunction
@@ -345,7 +346,7 @@ class tb_env;
       repair_state_t st = states.exists(num) ? states[num] : '0;
       for (int i = 0; i < int'(e.spare_rows); i++) begin
         stream.push_back(st.row_en[i]);
-        for (int b = 0; b < int'(row_bits_of(e)); b++) stream.push_back(st.row_addr[i][b]);
+        for (int b = 0; b < int'(line_bits_of(e)); b++) stream.push_back(st.row_addr[i][b]);
       end
       for (int j = 0; j < int'(e.spare_cols); j++) begin
         stream.push_back(st.col_en[j]);
@@ -363,7 +364,7 @@ class tb_env;
       repair_state_t st = '0;
       for (int i = 0; i < int'(e.spare_rows); i++) begin
         st.row_en[i] = stream[k++];
-        for (int b = 0; b < int'(row_bits_of(e)); b++) st.row_addr[i][b] = stream[k++];
+        for (int b = 0; b < int'(line_bits_of(e)); b++) st.row_addr[i][b] = stream[k++];
       end
       for (int j = 0; j < int'(e.spare_cols); j++) begin
         st.col_en[j] = stream[k++];
