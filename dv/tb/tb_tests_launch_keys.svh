@@ -57,7 +57,7 @@ class tb_launch_judge;
     total = (operations[SEC_ARRAY] + operations[SEC_VERIFY]) * words + pauses[SEC_SPARE] + pauses[SEC_ARRAY] +
             pauses[SEC_VERIFY] + 32;
     if (e.spare_cols != 0) total += operations[SEC_SPARE] * words;
-    if (e.spare_rows != 0) total += operations[SEC_SPARE] * longint'(e.spare_rows) * columns;
+    if (e.spare_rows != 0) total += operations[SEC_SPARE] * longint'(e.spare_rows >> e.row_seg_bits) * columns;
     return total > SATURATED ? SATURATED : total;
   endfunction
 

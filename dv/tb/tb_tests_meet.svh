@@ -5,8 +5,8 @@ function automatic int table_length(type_entry_t types[TYPES], int cluster);
   int total = 0;
   for (int m = 0; m < N_MEMS; m++) begin
     type_entry_t e = types[type_of(cluster, m)];
-    int rows = int'(e.addr_bits) - int'(e.col_bits);
-    int length = int'(e.spare_rows) * (1 + rows) + int'(e.spare_cols) * 9;
+    int line_bits = int'(e.addr_bits) - int'(e.col_bits) + int'(e.row_seg_bits);
+    int length = int'(e.spare_rows) * (1 + line_bits) + int'(e.spare_cols) * 9;
     total += length == 0 ? 1 : length;
   end
   return total;
