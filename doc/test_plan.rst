@@ -21,16 +21,24 @@ Unit and model tests
 
    * - Test
      - What it checks
-   * - tb_bira (eight runs)
+   * - tb_bira (twelve runs)
      - Every string, zero to four rows and zero to two columns, bad and committed spares, committed
        spares that fail, words with more failing bits than spare columns, back-to-back words on one
        row, early exit, verify classification and reset mid-stream. Repairs equal the model's, the
-       verdict equals the solver's, and the three-string instance builds from the same source.
+       verdict equals the solver's, and the three-string instance builds from the same source. Four
+       runs (+row_segments) repeat the random, committed, verify and early-exit maps with types
+       that have row segments wherever the column mux and Rs allow them.
    * - tb_model
      - Scramble, march walks, fault evaluation with spare priority, analyzer cases, group flows of
        DR-1 to DR-3, chain images, the record order of a pass and the bounds of the three mixes,
        all worked out by hand. In the order case the spares of two clusters interleave by field
-       offset, and the cluster breaks a tie.
+       offset, and the cluster breaks a tie. With row segments at S = 2 and S = 4 it checks lines
+       and element positions (against the solver's own lines on every address of six types), row-map
+       passes of Rs/S rows, the analyzer on lines (part of a row, both segments of one row, a defect
+       across a segment boundary, bad and committed elements, verify suspects), group flows where
+       the spare test marks one element of a spare row, the chain segment, field offsets, records
+       and merge, and the spare pass in the test-time figure. 3,000 random segmented maps are
+       compared with the solver.
    * - tb_fuse, tb_fuse_ctrl
      - tb_fuse checks the fuse model: pass format, walk, merge and record order. The expected order
        is built by walking each cluster's data stream bit by bit and taking the enable bits at each
@@ -44,6 +52,10 @@ Unit and model tests
        everywhere, the third must be refused with commit_lost, and the next PROGRAM clears the bit.
    * - tb_solver
      - About thirty hand-worked fail maps and a random cross-check against brute-force enumeration.
+       With row segments it checks line formation with both column placements and about twenty
+       more hand-worked maps (a defect along part of a row, two segments of one row, a defect
+       across a segment boundary, bad and committed elements), and 2,000 of the random maps have
+       row segments.
    * - tb_tap (eight runs)
      - IDCODE, BYPASS, REGACC accesses and refusals, the SIB network, TRST with tck stopped and clk
        resets during a write. Back-to-back NETWORK scans with no Run-Test/Idle cycle between them,
