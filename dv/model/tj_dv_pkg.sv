@@ -105,23 +105,9 @@ package tj_dv_pkg;
     return line_count(e) - 1;
   endfunction
 
-  // Physical spare rows of a type, and where element i sits in them.
+  // physical spare rows, each with S elements
   function automatic int spare_row_count(type_entry_t e);
     return int'(e.spare_rows) >> int'(e.row_seg_bits);
-  endfunction
-
-  function automatic int element_row(type_entry_t e, int element);
-    return element >> int'(e.row_seg_bits);
-  endfunction
-
-  function automatic int element_slot(type_entry_t e, int element);
-    return element & (seg_count(e) - 1);
-  endfunction
-
-  // Column position of element i's physical spare row that holds column position col of the
-  // line it replaces.
-  function automatic int element_position(type_entry_t e, int element, int col);
-    return element_slot(e, element) * seg_positions(e) + (col & (seg_positions(e) - 1));
   endfunction
 
   function automatic int phys_row_of(type_entry_t e, int port_row);

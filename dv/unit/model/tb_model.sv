@@ -72,18 +72,12 @@ module tb_model;
     check(line_of(e, 'h5B) == 22 && segment_of(e, 'h5B) == 0, "S = 2: 0x5B is row 11 column 3, line 22");
     check(line_of(e, 'h5E) == 23 && segment_of(e, 'h5E) == 1, "S = 2: 0x5E is row 11 column 6, line 23");
     check(line_count(e) == 64 && seg_positions(e) == 4 && spare_row_count(e) == 2, "S = 2: 64 lines, two spare rows");
-    check(element_row(e, 3) == 1 && element_slot(e, 3) == 1 && element_row(e, 2) == 1 && element_slot(e, 2) == 0,
-          "S = 2: elements 2 and 3 in spare row 1");
-    check(element_position(e, 1, 6) == 6 && element_position(e, 0, 6) == 2 && element_position(e, 2, 1) == 1,
-          "S = 2: column 6 from position 6 of element 1, position 2 of element 0");
     e.col_high = 1;
     check(line_of(e, 'h5B) == 54 && line_of(e, 'hFB) == 55, "S = 2 high column bits: 0x5B line 54, 0xFB line 55");
 
     e = segment_type(8, 16, 4, 2, 4, 0);
     check(line_of(e, 'h5B) == 22 && segment_of(e, 'h5B) == 2, "S = 4: 0x5B is row 5 column 11, line 22");
-    check(spare_row_count(e) == 1 && element_row(e, 3) == 0, "S = 4: one spare row");
-    check(element_position(e, 3, 13) == 13 && element_position(e, 1, 13) == 5 && element_position(e, 0, 2) == 2,
-          "S = 4: column 13 from position 13 of element 3, position 5 of element 1");
+    check(spare_row_count(e) == 1 && seg_positions(e) == 4 && seg_count(e) == 4, "S = 4: one spare row");
     e.col_high = 1;
     check(line_of(e, 'h5B) == 45, "S = 4 high column bits: 0x5B is row 11 column 5, line 45");
     e = make_type(8, 16, 2, 2, 0);
