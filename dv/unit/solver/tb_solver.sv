@@ -543,9 +543,9 @@ module tb_solver;
   endfunction
 
   // RANDOM CROSS-CHECK
-  // The first cases keep the draws of types without row segments. The rest take S = 2 at mux 8
-  // or S = 4 at mux 16, where lines 2r and 2r + 1 (or 4r to 4r + 3) of one port row are
-  // drawn together often.
+  // Cases from RANDOM_CASES on take S = 2 at mux 8 or S = 4 at mux 16, where lines 2r and
+  // 2r + 1 (or 4r to 4r + 3) of one port row are drawn together often. They run after the
+  // large maps, so the earlier runs keep the draws they had without row segments.
   function automatic type_entry_t random_type(int n);
     int unsigned row_seg_bits;
 
@@ -563,19 +563,15 @@ module tb_solver;
     return $urandom_range(1, 0) ? $urandom_range(lines - 1, 0) : $urandom_range(7, 0) + 8;
   endfunction
 
-  task automatic random_cases();
+  task automatic random_cases(int first, int count, string label);
     int repairable;
     int unrepairable;
-    int segment_repairable;
-    int segment_unrepairable;
     int unsigned row_pool[$];
     int unsigned bit_pool[$];
 
     repairable = 0;
     unrepairable = 0;
-    segment_repairable = 0;
-    segment_unrepairable = 0;
-    for (int n = 0; n < RANDOM_CASES + SEGMENT_CASES; n++) begin
+    for (int n = first; n < first + count; n++) begin
       type_entry_t e;
       repair_state_t st;
       bit [3:0] row_good;
@@ -632,22 +628,14 @@ module tb_solver;
       end else if (solved && !solver.check_repair(e, row_good, col_good, st, rows, vecs, solver.repair)) begin
         note($sformatf("random_%0d", n), {"own repair refused: ", solver.reason});
       end
-      if (n >= RANDOM_CASES) begin
-        segment_repairable += solved;
-        segment_unrepairable += !solved;
-      end else if (solved) repairable++;
+      if (solved) repairable++;
       else unrepairable++;
     end
 
     // both answers must be common, or the cross-check proves little
-    if (repairable < RANDOM_CASES / 10 || unrepairable < RANDOM_CASES / 10)
-      note("random_balance", $sformatf("%0d repairable, %0d unrepairable", repairable, unrepairable));
-    if (segment_repairable < SEGMENT_CASES / 10 || segment_unrepairable < SEGMENT_CASES / 10)
-      note("segment_balance", $sformatf("%0d repairable, %0d unrepairable", segment_repairable,
-                                        segment_unrepairable));
-    $display("solver random cross-check: %0d repairable, %0d unrepairable", repairable, unrepairable);
-    $display("solver random cross-check with row segments: %0d repairable, %0d unrepairable", segment_repairable,
-             segment_unrepairable);
+    if (repairable < count / 10 || unrepairable < count / 10)
+      note({label, "_balance"}, $sformatf("%0d repairable, %0d unrepairable", repairable, unrepairable));
+    $display("solver %s cross-check: %0d repairable, %0d unrepairable", label, repairable, unrepairable);
   endtask
 
   // LARGE MAPS
@@ -712,8 +700,9 @@ module tb_solver;
 
     hand_cases();
     segment_cases();
-    random_cases();
+    random_cases(0, RANDOM_CASES, "random");
     large_cases();
+    random_cases(RANDOM_CASES, SEGMENT_CASES, "segmented");
 
     if (checks == 0) note("main", "no check ran");
     if (failures == 0) begin
