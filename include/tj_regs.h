@@ -149,6 +149,8 @@
 #define TJ_GEOM_SPARE_ROWS_MASK   (0x7u << TJ_GEOM_SPARE_ROWS_SHIFT)  /* 0 to 4 */
 #define TJ_GEOM_SPARE_COLS_SHIFT  24u
 #define TJ_GEOM_SPARE_COLS_MASK   (0x3u << TJ_GEOM_SPARE_COLS_SHIFT)  /* 0 to 2 */
+#define TJ_GEOM_ROW_SEG_BITS_SHIFT 26u
+#define TJ_GEOM_ROW_SEG_BITS_MASK (0x3u << TJ_GEOM_ROW_SEG_BITS_SHIFT)  /* log2 of row segments, 0 to 2 */
 #define TJ_GEOM_COL_HIGH          (1u << 28)
 
 /* TYPE_AUX */

@@ -62,6 +62,7 @@ module tj_regs_prog
     word[17:16] = entry.latency;
     word[22:20] = entry.spare_rows;
     word[25:24] = entry.spare_cols;
+    word[27:26] = entry.row_seg_bits;
     word[28] = entry.col_high;
     return word;
   endfunction
@@ -93,6 +94,7 @@ module tj_regs_prog
     updated.latency = word[17:16];
     updated.spare_rows = word[22:20];
     updated.spare_cols = word[25:24];
+    updated.row_seg_bits = word[27:26];
     updated.col_high = word[28];
     return updated;
   endfunction
