@@ -49,6 +49,7 @@ module tj_sched_time
   logic        [ TYPE_W-1:0]            time_type;
   logic        [ TYPE_W-1:0]            work_type;
   logic        [  OPS_W-1:0]            main_ops;
+  logic        [        2:0]            spare_row_count;  // physical spare rows, Rs/S
   /* verilator lint_off UNUSEDSIGNAL */
   type_entry_t                          entry;  // geometry fields only
   /* verilator lint_on UNUSEDSIGNAL */
@@ -66,7 +67,8 @@ module tj_sched_time
   assign work_type = TYPE_W'(index_q - 6'd2);
   assign entry = type_table_i[issue_type];
 
-  // The spare section runs once per spare kind, over Rs rows in the row pass.
+  // The spare section runs once per spare kind, over Rs/S rows in the row pass.
+  assign spare_row_count = entry.spare_rows >> entry.row_seg_bits;
   assign main_ops = ops_q[SEC_ARRAY] + ops_q[SEC_VERIFY] + (entry.spare_cols != '0 ? ops_q[SEC_SPARE] : '0);
 
   always_ff @(posedge clk) begin
@@ -112,8 +114,8 @@ module tj_sched_time
       if (type_issue) begin
         main_time_q  <= TOTAL_W'(main_ops) << entry.addr_bits;
         spare_time_q <= '0;
-        if (entry.spare_rows != '0) begin
-          spare_time_q <= (TOTAL_W'(ops_q[SEC_SPARE]) * TOTAL_W'(entry.spare_rows)) << entry.col_bits;
+        if (spare_row_count != '0) begin
+          spare_time_q <= (TOTAL_W'(ops_q[SEC_SPARE]) * TOTAL_W'(spare_row_count)) << entry.col_bits;
         end
       end
       if (state_q == TIME_TYPE && index_q == '0) begin
