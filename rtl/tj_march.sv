@@ -45,6 +45,7 @@ module tj_march
   logic          [         3:0] row_bits;
   logic          [   ROW_W-1:0] row_mask;
   logic          [   ROW_W-1:0] row_max;
+  logic          [         2:0] spare_row_count;  // physical spare rows, Rs/S
   logic          [COLSEL_W-1:0] col_max;
   logic          [         3:0] row_bits_q;
   logic          [         2:0] col_bits_q;
@@ -138,16 +139,18 @@ module tj_march
   end
 
   // GEOMETRY
-  // The cluster never starts a spare-row map pass on a type without spare rows. Should one come, it walks
-  // row 0 only.
+  // A spare-row map pass walks one port row per physical spare row. The cluster never starts one on a
+  // type without spare rows. Should one come, it walks row 0 only.
   assign row_bits = row_bits_of(entry_q);
   assign row_mask = ROW_W'((32'd1 << row_bits) - 32'd1);
-  assign col_max  = COLSEL_W'((32'd1 << entry_q.col_bits) - 32'd1);
+  assign col_max = COLSEL_W'((32'd1 << entry_q.col_bits) - 32'd1);
+
+  assign spare_row_count = entry_q.spare_rows >> entry_q.row_seg_bits;
 
   always_comb begin
     row_max = row_mask;
     if (row_map_q) begin
-      row_max = (entry_q.spare_rows == 3'd0) ? '0 : ROW_W'(entry_q.spare_rows - 3'd1);
+      row_max = (spare_row_count == 3'd0) ? '0 : ROW_W'(spare_row_count - 3'd1);
     end
   end
 

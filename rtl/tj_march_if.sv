@@ -5,7 +5,7 @@ interface tj_march_if;
   // CONTROL
   logic              start;  // one cycle, only while not busy
   section_e          section;
-  logic              row_map;  // walk port rows 0 to spare_rows-1, row key bypassed
+  logic              row_map;  // walk port rows 0 to Rs/S-1, row key bypassed
   type_entry_t       entry;
   logic              abort;  // stop at the next operation boundary
   logic              hold;  // issue nothing this cycle (diagnosis runs only)

@@ -47,6 +47,9 @@ module tj_march_chk
   int unsigned              rows_q;
   int unsigned              cols_q;
   logic        [       3:0] addr_bits_q;
+  logic                     row_map_q;
+  logic        [       2:0] col_bits_q;
+  logic                     col_high_q;
   logic                     entering_q;
   section_t                 chosen;
   march_elem_t              running;
@@ -56,6 +59,28 @@ module tj_march_chk
   assign start_accept = start & ~busy;
   assign chosen = sections[section];
   assign running = elem[element_q];
+
+  // One port row per physical spare row in a spare-row map pass
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned rows_of(type_entry_t geometry, logic spare_map);
+    logic [2:0] spare_row_count;
+    spare_row_count = geometry.spare_rows >> geometry.row_seg_bits;
+    if (spare_map) begin
+      return int'(spare_row_count);
+    end
+    return 1 << (geometry.addr_bits - 4'(geometry.col_bits));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Port row of an operation address, for the spare-row map range
+  function automatic int unsigned port_row_of(logic [ADDR_W-1:0] address);
+    int unsigned row_bits;
+    row_bits = int'(addr_bits_q) - int'(col_bits_q);
+    if (col_high_q) begin
+      return int'(address) & ((1 << row_bits) - 1);
+    end
+    return int'(address) >> col_bits_q;
+  endfunction
 
   function automatic int unsigned cycles_of(march_elem_t element, int unsigned rows, int unsigned cols);
     if (element.pause) begin
@@ -84,8 +109,11 @@ module tj_march_chk
         element_q   <= chosen.first;
         last_q      <= chosen.last;
         cols_q      <= 1 << entry.col_bits;
-        rows_q      <= row_map ? int'(entry.spare_rows) : 1 << (entry.addr_bits - 4'(entry.col_bits));
+        rows_q      <= rows_of(entry, row_map);
         addr_bits_q <= entry.addr_bits;
+        row_map_q   <= row_map;
+        col_bits_q  <= entry.col_bits;
+        col_high_q  <= entry.col_high;
       end else if (abort && busy) begin
         track_q <= TRACK_ABORT;
       end else begin
@@ -127,7 +155,8 @@ module tj_march_chk
       start_accept |-> section inside {SEC_SPARE, SEC_ARRAY, SEC_VERIFY});
   a_row_map_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_accept && row_map |-> entry.spare_rows != 3'd0 && entry.spare_rows <= 3'(MAX_SPARE_ROWS));
+      start_accept && row_map |-> entry.spare_rows != 3'd0 && entry.spare_rows <= 3'(MAX_SPARE_ROWS)
+      && entry.row_seg_bits <= 2'(MAX_ROW_SEG_BITS) && (entry.spare_rows >> entry.row_seg_bits) != 3'd0);
   a_section_order :
   assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> chosen.first <= chosen.last);
   a_pause_legal :
@@ -160,6 +189,8 @@ module tj_march_chk
   assert property (@(posedge clk) disable iff (!rst_n) !op_valid |-> !op_write && !op_compare);
   a_op_range :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> (32'(op_addr) >> addr_bits_q) == 0);
+  a_row_map_range :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid && row_map_q |-> port_row_of(op_addr) < rows_q);
   a_lead_idle :
   assert property (@(posedge clk) disable iff (!rst_n) track_q == TRACK_LEAD |-> !op_valid && !done);
   a_no_gap :
