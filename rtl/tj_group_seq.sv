@@ -293,21 +293,34 @@ module tj_group_seq
     end
   end
 
-  // SPARE ROW OF A FAILING WORD
-  // A spare-row pass walks port rows 0 to 3 only, so two row bits are enough.
+  // SPARE ROW ELEMENT OF A FAILING WORD
+  // A spare-row pass walks port rows 0 to Rs/S - 1, so the line of a failing word is below four and is
+  // the index of the element it marks. With col_high = 0 the line is the address shifted right by
+  // col_bits - row_seg_bits, which is 2 to 4 for a legal entry.
   logic [LANES-1:0][1:0] fail_spare_row;
+  logic [2:0] line_shift;
+  logic [3:0] segment_low;  // lowest segment bit with col_high = 1
+
+  assign line_shift  = entry_q.col_bits - 3'(entry_q.row_seg_bits);
+  assign segment_low = entry_q.addr_bits - 4'(entry_q.row_seg_bits);
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      logic [5:0] low;
-      low = lane_resp_i[k].addr[5:0];
+      logic [ADDR_W-1:0] address;
+      logic [1:0] segment;
+      address = lane_resp_i[k].addr;
+      segment = 2'(address >> segment_low);
       if (entry_q.col_high) begin
-        fail_spare_row[k] = low[1:0];
+        case (entry_q.row_seg_bits)
+          2'd0: fail_spare_row[k] = address[1:0];
+          2'd1: fail_spare_row[k] = {address[0], segment[0]};
+          default: fail_spare_row[k] = segment;
+        endcase
       end else begin
-        case (entry_q.col_bits)
-          3'd2: fail_spare_row[k] = low[3:2];
-          3'd3: fail_spare_row[k] = low[4:3];
-          default: fail_spare_row[k] = low[5:4];
+        case (line_shift)
+          3'd2: fail_spare_row[k] = address[3:2];
+          3'd3: fail_spare_row[k] = address[4:3];
+          default: fail_spare_row[k] = address[5:4];
         endcase
       end
     end
