@@ -94,12 +94,10 @@ module tj_cluster_link
   assign result_msg = dn_result_t'(msg_payload_i[$bits(dn_result_t)-1:0]);
   assign chain_msg = dn_chain_t'(msg_payload_i[$bits(dn_chain_t)-1:0]);
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The longest downstream payload leaves the top bits of two beats unused.
-  logic unused_payload;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign unused_payload = ^msg_payload_i[PAYLOAD_W-1:DN_LAUNCH_W];
+  // The type entry fills DN_LAUNCH's two beats, so no payload bit is left unused.
+  if (DN_LAUNCH_W > PAYLOAD_W) begin : g_launch_width
+    $error("tj_cluster_link: DN_LAUNCH of %0d bits exceeds %0d payload bits", DN_LAUNCH_W, PAYLOAD_W);
+  end
 
   link_state_e state_q;
   logic linked;
