@@ -1499,7 +1499,7 @@ The memory is a testbench model. The collar expects this behavior from it.
   and rc_bit[1:0][7:0]. It is sampled with each access.
 - Faults: stuck-at cells in the main array, the spare rows and the spare
   columns, row, column and cluster patterns, and faults that appear only
-  while a spare is mapped to a given row or bit.
+  while a spare is mapped to a given line or bit.
 
 The model lays out a physical row as its column positions side by side,
 with the bits of each position together, so a row segment is a contiguous
@@ -2216,10 +2216,10 @@ operation counts of its march elements and P(s) is the sum of the cycle
 counts of its pause elements. With N = 2^addr_bits words, M = 2^col_bits
 columns, Rs spare rows and Cs spare columns, the estimate is::
 
-  G(t) = min(2^24 - 1, (O(ARRAY) + O(VERIFY)) x N + S
+  G(t) = min(2^24 - 1, (O(ARRAY) + O(VERIFY)) x N + Q
                        + P(SPARE) + P(ARRAY) + P(VERIFY) + 32)
 
-where S, the spare operations, is O(SPARE) x N when Cs > 0, plus
+where Q, the spare operations, is O(SPARE) x N when Cs > 0, plus
 O(SPARE) x (Rs/S) x M when Rs > 0. The 32 cycles stand for a group's start,
 drain and result writes. These rules follow from the formula:
 

@@ -30,7 +30,7 @@ package tj_pkg;
   localparam int MAX_LATENCY = 3;
 
   // REPAIR CHAIN
-  localparam int ROW_ENTRY_MAX = 1 + ROW_W;  // enable and row address
+  localparam int ROW_ENTRY_MAX = 1 + ROW_W;  // enable and the widest line
   localparam int COL_ENTRY_W = 1 + BIT_W;  // enable and bit index
   localparam int SEG_MAX = MAX_SPARE_ROWS * ROW_ENTRY_MAX + MAX_SPARE_COLS * COL_ENTRY_W;
   localparam int SEG_LEN_W = 7;
@@ -234,7 +234,7 @@ package tj_pkg;
   // REPAIR PORT MODES
   typedef enum logic [2:0] {
     RMODE_OFF       = 3'd0,
-    RMODE_ROW_MAP   = 3'd1,  // spare row i replaces port row i
+    RMODE_ROW_MAP   = 3'd1,  // spare row element i takes line i
     RMODE_COL_MAP   = 3'd2,  // spare column j replaces data bit j
     RMODE_COMMITTED = 3'd3,
     RMODE_ACTIVE    = 3'd4
