@@ -2214,7 +2214,8 @@ types from the program and the type table. Only the sections whose phase
 bit is set in CTRL count. For such a section s, O(s) is the sum of the
 operation counts of its march elements and P(s) is the sum of the cycle
 counts of its pause elements. With N = 2^addr_bits words, M = 2^col_bits
-columns, Rs spare rows and Cs spare columns, the estimate is::
+columns, Rs spare row elements in rows of S row segments and Cs spare
+columns, the estimate is::
 
   G(t) = min(2^24 - 1, (O(ARRAY) + O(VERIFY)) x N + Q
                        + P(SPARE) + P(ARRAY) + P(VERIFY) + 32)
