@@ -1,12 +1,45 @@
 // CELL ADDRESSING
 // Cells are named where they sit, not by the port address that reaches them:
 //   MAIN       physical row, column-mux position, data bit
-//   SPARE_ROW  spare index, column-mux position, data bit
+//   SPARE_ROW  physical spare row, column-mux position, data bit
 //   SPARE_COL  spare index, physical row, column-mux position
 // The physical row is the row field XOR the row key, in a spare-row map pass as well. Fields a
 // kind does not use are zero in its key. Stored data is laid out the same way: main word at
-// physical row * mux + column, spare row word at [spare][column], spare column bit at
-// [spare][physical row * mux + column].
+// physical row * mux + column, spare row word at [physical spare row][column], spare column bit
+// at [spare][physical row * mux + column]. Without row segments a physical spare row is the
+// spare row element of the same index.
+
+// ROW SEGMENTS
+function automatic int row_segments_of(type_entry_t e);
+  return 1 << int'(e.row_seg_bits);
+endfunction
+
+// column positions in one row segment
+function automatic int slot_positions_of(type_entry_t e);
+  return mux_count(e) >> int'(e.row_seg_bits);
+endfunction
+
+// port row followed by the top row_seg_bits bits of the column
+function automatic int word_line_of(type_entry_t e, int port_row, int col);
+  return (port_row << int'(e.row_seg_bits)) | (col >> (int'(e.col_bits) - int'(e.row_seg_bits)));
+endfunction
+
+// Position of physical spare row element / S that supplies column col when the element replaces
+// the line of col.
+function automatic int slot_position_of(type_entry_t e, int element, int col);
+  int positions = slot_positions_of(e);
+  return (element % row_segments_of(e)) * positions + col % positions;
+endfunction
+
+// element that owns a position of a physical spare row
+function automatic int element_at(type_entry_t e, int spare_row, int position);
+  return spare_row * row_segments_of(e) + position / slot_positions_of(e);
+endfunction
+
+function automatic bit remapped(type_entry_t e, int element, int line);
+  return line % row_segments_of(e) != element % row_segments_of(e);
+endfunction
+
 function automatic longint cell_key(tj_cell_where_e where, int spare, int row, int col, int b);
   longint key;
   key = longint'(where) << 40;
@@ -26,9 +59,11 @@ function automatic string cell_name(tj_cell_where_e where, int spare, int row, i
   endcase
 endfunction
 
-// Which cell supplies bit b of port row port_row: spare index, or -1 for the main cell.
-function automatic void supplier_of(type_entry_t e, int port_row, int b, tj_rport_t port,
+// Which cell supplies bit b of column col of port row port_row: spare index (the element for a
+// spare row), or -1 for the main cell.
+function automatic void supplier_of(type_entry_t e, int port_row, int col, int b, tj_rport_t port,
                                     output tj_cell_where_e where, output int spare);
+  int line = word_line_of(e, port_row, col);
   where = MAIN;
   spare = -1;
   for (int j = int'(e.spare_cols) - 1; j >= 0; j--)
@@ -38,7 +73,7 @@ function automatic void supplier_of(type_entry_t e, int port_row, int b, tj_rpor
       return;
     end
   for (int i = int'(e.spare_rows) - 1; i >= 0; i--)
-    if (port.rr_en[i] && int'(port.rr_addr[i]) == port_row) begin
+    if (port.rr_en[i] && int'(port.rr_addr[i]) == line) begin
       where = SPARE_ROW;
       spare = i;
       return;
@@ -52,9 +87,10 @@ class tj_fault;
   int row;  // physical row, MAIN and SPARE_COL
   int col;  // column-mux position
   int bit_index;  // data bit, MAIN and SPARE_ROW
-  int spare;  // spare index, SPARE_ROW and SPARE_COL
+  int spare;  // physical spare row for SPARE_ROW, spare index for SPARE_COL
   bit only_when_mapped;
-  int mapped_to;  // row address or bit index of that spare
+  int mapped_to;  // line or bit index of the spare that holds the cell
+  bit only_when_remapped;  // SPARE_ROW, while its element serves another slot's positions
 
   function new(tj_fault_kind_e kind = STUCK0, tj_cell_where_e where = MAIN, int row = 0, int col = 0,
                int bit_index = 0, int spare = 0);
@@ -74,25 +110,33 @@ class tj_fault;
     return cell_key(where, spare, row, col, bit_index);
   endfunction
 
-  // The mapping condition only applies to spare cells.
-  function bit present(tj_rport_t port);
-    if (!only_when_mapped || where == MAIN) return 1'b1;
-    if (where == SPARE_ROW) return port.rr_en[spare] && int'(port.rr_addr[spare]) == mapped_to;
-    return port.rc_en[spare] && int'(port.rc_bit[spare]) == mapped_to;
+  // The mapping conditions only apply to spare cells. A spare row cell belongs to the one
+  // element whose slot holds its position.
+  function bit present(type_entry_t e, tj_rport_t port);
+    int element;
+    if (where == MAIN || !(only_when_mapped || only_when_remapped)) return 1'b1;
+    if (where == SPARE_COL) return !only_when_mapped || port.rc_en[spare] && int'(port.rc_bit[spare]) == mapped_to;
+
+    element = element_at(e, spare, col);
+    if (element >= MAX_SPARE_ROWS || !port.rr_en[element]) return 1'b0;
+    if (only_when_mapped && int'(port.rr_addr[element]) != mapped_to) return 1'b0;
+    return !only_when_remapped || remapped(e, element, int'(port.rr_addr[element]));
   endfunction
 
   function string describe();
     string text = $sformatf("%s %s", kind.name(), cell_name(where, spare, row, col, bit_index));
     if (only_when_mapped && where != MAIN) text = {text, $sformatf(" when mapped to %0d", mapped_to)};
+    if (only_when_remapped && where == SPARE_ROW) text = {text, " when remapped"};
     return text;
   endfunction
 endclass
 
 // FAULT MAP OF ONE MEMORY
 // Faults are stuck-at cells. Where several faults name one cell, the latest present one wins.
-// Whole rows, columns and clusters are expanded into cells when they are added. A cluster is a
-// rectangle of physical rows by bit lines, with bit line b * mux + col, which is the usual
-// interleaving of the column mux.
+// Whole rows, columns, clusters and row segments are expanded into cells when they are added. A
+// cluster is a rectangle of physical rows by bit lines, with bit line b * mux + col, which is the
+// usual interleaving of the column mux. A row segment defect follows the physical row instead,
+// where the bits of one column position sit together.
 class tj_fault_map;
   tj_fault faults[$];
   protected int by_word[longint][$];  // word-level cell key to positions in faults
@@ -132,10 +176,11 @@ class tj_fault_map;
   endfunction
 
   function tj_fault add_spare_row_cell(tj_fault_kind_e kind, int spare, int col, int b, bit only_when_mapped = 0,
-                                       int mapped_to = 0);
+                                       int mapped_to = 0, bit only_when_remapped = 0);
     tj_fault f = new(kind, SPARE_ROW, 0, col, b, spare);
     f.only_when_mapped = only_when_mapped;
     f.mapped_to = mapped_to;
+    f.only_when_remapped = only_when_remapped;
     add(f);
     return f;
   endfunction
@@ -166,10 +211,31 @@ class tj_fault_map;
         void'(add_cell(kind, r, x % mux, x / mux));
   endfunction
 
-  function void add_spare_row(type_entry_t e, tj_fault_kind_e kind, int spare, bit only_when_mapped = 0,
-                              int mapped_to = 0);
-    for (int c = 0; c < mux_count(e); c++)
-      for (int b = 0; b < int'(e.width); b++) void'(add_spare_row_cell(kind, spare, c, b, only_when_mapped, mapped_to));
+  // Run of cols adjacent column positions of one physical row from first_col, with bits
+  // first_bit to first_bit + bits - 1 of each position.
+  function void add_row_segment(type_entry_t e, tj_fault_kind_e kind, int row, int first_col, int cols,
+                                int first_bit = 0, int bits = DATA_W);
+    for (int c = first_col; c < first_col + cols && c < mux_count(e); c++)
+      for (int b = first_bit; b < first_bit + bits && b < int'(e.width); b++) void'(add_cell(kind, row, c, b));
+  endfunction
+
+  // Every cell of one spare row element, which is its slot of its physical spare row.
+  function void add_spare_row(type_entry_t e, tj_fault_kind_e kind, int element, bit only_when_mapped = 0,
+                              int mapped_to = 0, bit only_when_remapped = 0);
+    int positions = slot_positions_of(e);
+    int first = slot_position_of(e, element, 0);
+    for (int c = first; c < first + positions; c++)
+      for (int b = 0; b < int'(e.width); b++)
+        void'(add_spare_row_cell(kind, element / row_segments_of(e), c, b, only_when_mapped, mapped_to,
+                                 only_when_remapped));
+  endfunction
+
+  // An element that reads correctly in its own slot but is stuck on bit b when it replaces a line
+  // of another row segment, as a faulty remapped column select would be.
+  function void add_remapped_element(type_entry_t e, tj_fault_kind_e kind, int element, int b);
+    int first = slot_position_of(e, element, 0);
+    for (int c = first; c < first + slot_positions_of(e); c++)
+      void'(add_spare_row_cell(kind, element / row_segments_of(e), c, b, 0, 0, 1));
   endfunction
 
   function void add_spare_col(type_entry_t e, tj_fault_kind_e kind, int spare, bit only_when_mapped = 0,
@@ -179,9 +245,9 @@ class tj_fault_map;
   endfunction
 
   // EVALUATION
-  // Stuck bits of the word at one location: MAIN (row, col), SPARE_ROW (spare, col), or the
-  // single cell of SPARE_COL (spare, row, col) in bit 0.
-  function void location(tj_cell_where_e where, int spare, int row, int col, tj_rport_t port,
+  // Stuck bits of the word at one location: MAIN (row, col), SPARE_ROW (physical spare row,
+  // position), or the single cell of SPARE_COL (spare, row, col) in bit 0.
+  function void location(type_entry_t e, tj_cell_where_e where, int spare, int row, int col, tj_rport_t port,
                          output bit [DATA_W-1:0] mask, output bit [DATA_W-1:0] value);
     longint key = cell_key(where, spare, where == SPARE_ROW ? 0 : row, col, 0);
     mask = '0;
@@ -190,7 +256,7 @@ class tj_fault_map;
     if (!by_word.exists(key)) return;
     foreach (by_word[key][n]) begin
       tj_fault f = faults[by_word[key][n]];
-      if (f.present(port)) begin
+      if (f.present(e, port)) begin
         mask[f.bit_index] = 1'b1;
         value[f.bit_index] = f.value();
       end
@@ -200,19 +266,21 @@ class tj_fault_map;
   // Stuck bits of a whole word as read through the repair port.
   function void word(type_entry_t e, int port_row, int phys_row, int col, tj_rport_t port,
                      output bit [DATA_W-1:0] mask, output bit [DATA_W-1:0] value);
+    int line = word_line_of(e, port_row, col);
     int row_spare = -1;
     bit [DATA_W-1:0] cell_mask, cell_value;
 
     for (int i = int'(e.spare_rows) - 1; i >= 0 && row_spare < 0; i--)
-      if (port.rr_en[i] && int'(port.rr_addr[i]) == port_row) row_spare = i;
-    if (row_spare >= 0) location(SPARE_ROW, row_spare, 0, col, port, mask, value);
-    else location(MAIN, 0, phys_row, col, port, mask, value);
+      if (port.rr_en[i] && int'(port.rr_addr[i]) == line) row_spare = i;
+    if (row_spare >= 0)
+      location(e, SPARE_ROW, row_spare / row_segments_of(e), 0, slot_position_of(e, row_spare, col), port, mask, value);
+    else location(e, MAIN, 0, phys_row, col, port, mask, value);
 
     for (int j = 0; j < int'(e.spare_cols); j++) begin
       int b = int'(port.rc_bit[j]);
       if (!port.rc_en[j] || b >= int'(e.width)) continue;
       if (j + 1 < int'(e.spare_cols) && port.rc_en[j+1] && int'(port.rc_bit[j+1]) == b) continue;
-      location(SPARE_COL, j, phys_row, col, port, cell_mask, cell_value);
+      location(e, SPARE_COL, j, phys_row, col, port, cell_mask, cell_value);
       mask[b] = cell_mask[0];
       value[b] = cell_value[0];
     end
@@ -249,7 +317,7 @@ class tj_mem_store;
   int mux;
   bit [DATA_W-1:0] width_mask;
   bit [DATA_W-1:0] main_cells[];  // physical row * mux + column
-  bit [DATA_W-1:0] row_cells[MAX_SPARE_ROWS][16];  // column
+  bit [DATA_W-1:0] row_cells[MAX_SPARE_ROWS][16];  // physical spare row, column
   bit col_cells[MAX_SPARE_COLS][];  // physical row * mux + column
 
   function new(type_entry_t entry, tj_fault_map faults = null);
@@ -263,11 +331,12 @@ class tj_mem_store;
     foreach (row_cells[i, c]) row_cells[i][c] = '0;
   endfunction
 
-  protected function void suppliers(int port_row, tj_rport_t port, output int row_spare,
+  protected function void suppliers(int port_row, int col, tj_rport_t port, output int row_spare,
                                     output int col_spare[MAX_SPARE_COLS]);
+    int line = word_line_of(entry, port_row, col);
     row_spare = -1;
     for (int i = int'(entry.spare_rows) - 1; i >= 0 && row_spare < 0; i--)
-      if (port.rr_en[i] && int'(port.rr_addr[i]) == port_row) row_spare = i;
+      if (port.rr_en[i] && int'(port.rr_addr[i]) == line) row_spare = i;
     foreach (col_spare[j]) col_spare[j] = -1;
     for (int j = 0; j < int'(entry.spare_cols); j++)
       if (port.rc_en[j] && int'(port.rc_bit[j]) < int'(entry.width)) begin
@@ -280,18 +349,23 @@ class tj_mem_store;
     int port_row = port_row_of(entry, addr);
     int col = col_of(entry, addr);
     int index = phys_row_of(entry, port_row) * mux + col;
-    int row_spare;
+    int row_spare, spare_row, position;
     int col_spare[MAX_SPARE_COLS];
     bit [DATA_W-1:0] keep = ~width_mask;
 
-    suppliers(port_row, port, row_spare, col_spare);
+    suppliers(port_row, col, port, row_spare, col_spare);
     foreach (col_spare[j])
       if (col_spare[j] >= 0) begin
         col_cells[j][index] = data[col_spare[j]];
         keep[col_spare[j]] = 1'b1;
       end
-    if (row_spare >= 0) row_cells[row_spare][col] = (row_cells[row_spare][col] & keep) | (data & ~keep);
-    else main_cells[index] = (main_cells[index] & keep) | (data & ~keep);
+    if (row_spare >= 0) begin
+      spare_row = row_spare / row_segments_of(entry);
+      position = slot_position_of(entry, row_spare, col);
+      row_cells[spare_row][position] = (row_cells[spare_row][position] & keep) | (data & ~keep);
+    end else begin
+      main_cells[index] = (main_cells[index] & keep) | (data & ~keep);
+    end
   endfunction
 
   function bit [DATA_W-1:0] read(int addr, tj_rport_t port);
@@ -303,8 +377,9 @@ class tj_mem_store;
     int col_spare[MAX_SPARE_COLS];
     bit [DATA_W-1:0] data, mask, value;
 
-    suppliers(port_row, port, row_spare, col_spare);
-    data = row_spare >= 0 ? row_cells[row_spare][col] : main_cells[index];
+    suppliers(port_row, col, port, row_spare, col_spare);
+    if (row_spare >= 0) data = row_cells[row_spare/row_segments_of(entry)][slot_position_of(entry, row_spare, col)];
+    else data = main_cells[index];
     foreach (col_spare[j]) if (col_spare[j] >= 0) data[col_spare[j]] = col_cells[j][index];
     if (faults != null) begin
       faults.word(entry, port_row, phys_row, col, port, mask, value);
