@@ -24,12 +24,14 @@ package tb_sram_pkg;
     int unsigned mux;
     int unsigned row_bits;
     int unsigned width;
-    int unsigned spare_rows;
+    int unsigned spare_rows;  // elements
     int unsigned spare_cols;
+    int unsigned segments;  // row segments of a spare row (S)
+    int unsigned slot_positions;  // column positions of one row segment
     bit [DATA_W-1:0] width_mask;
 
     bit [DATA_W-1:0] main_cells[];  // physical row * mux + column
-    bit [DATA_W-1:0] row_cells[MAX_SPARE_ROWS][];  // column
+    bit [DATA_W-1:0] row_cells[MAX_SPARE_ROWS][];  // physical spare row, column position
     bit col_cells[MAX_SPARE_COLS][];  // physical row * mux + column
 
     tj_dv_pkg::tj_fault_map faults;
@@ -51,6 +53,8 @@ package tb_sram_pkg;
       width = entry.width;
       spare_rows = entry.spare_rows;
       spare_cols = entry.spare_cols;
+      segments = 1 << entry.row_seg_bits;
+      slot_positions = mux / segments;
       width_mask = '0;
       for (int b = 0; b < int'(width); b++) width_mask[b] = 1'b1;
       main_cells = new[rows * mux];
@@ -86,19 +90,30 @@ package tb_sram_pkg;
       return (port_row ^ int'(entry.row_key)) & (rows - 1);
     endfunction
 
+    // port row followed by the top row_seg_bits bits of the column
+    function int unsigned line_of(int unsigned port_row, int unsigned col);
+      return port_row * segments + col / slot_positions;
+    endfunction
+
+    // Element i replaces the line of col from its own slot, i mod S, of physical spare row i / S.
+    function int unsigned spare_position(int unsigned element, int unsigned col);
+      return (element % segments) * slot_positions + col % slot_positions;
+    endfunction
+
     function bit [ADDR_W-1:0] port_address(int unsigned port_row, int unsigned col);
       return entry.col_high ? ADDR_W'((col << row_bits) | port_row) : ADDR_W'((port_row << entry.col_bits) | col);
     endfunction
 
     // SPARE PRIORITY
-    // Column supplier per bit (-1 for none), then the row supplier of the word.
-    function void suppliers(int unsigned port_row, repair_port_t rp, output int col_of_bit[DATA_W],
+    // Column supplier per bit (-1 for none), then the row element supplying the word's line.
+    function void suppliers(int unsigned port_row, int unsigned col, repair_port_t rp, output int col_of_bit[DATA_W],
                             output int row_supplier);
+      int unsigned line = line_of(port_row, col);
       foreach (col_of_bit[b]) col_of_bit[b] = -1;
       for (int j = 0; j < int'(spare_cols); j++)
         if (rp.rc_en[j] && rp.rc_bit[j] < width) col_of_bit[rp.rc_bit[j]] = j;
       row_supplier = -1;
-      for (int i = 0; i < int'(spare_rows); i++) if (rp.rr_en[i] && rp.rr_addr[i] == port_row) row_supplier = i;
+      for (int i = 0; i < int'(spare_rows); i++) if (rp.rr_en[i] && rp.rr_addr[i] == line) row_supplier = i;
     endfunction
 
     function void check_port(repair_port_t rp);
@@ -109,7 +124,8 @@ package tb_sram_pkg;
       for (int j = 0; j < int'(spare_cols); j++)
         if (rp.rc_en[j] && rp.rc_bit[j] >= width) port_error($sformatf("spare column %0d on bit %0d", j, rp.rc_bit[j]));
       for (int i = 0; i < int'(spare_rows); i++)
-        if (rp.rr_en[i] && rp.rr_addr[i] >= rows) port_error($sformatf("spare row %0d on row %0d", i, rp.rr_addr[i]));
+        if (rp.rr_en[i] && rp.rr_addr[i] >= rows * segments)
+          port_error($sformatf("spare row %0d on line %0d", i, rp.rr_addr[i]));
     endfunction
 
     function void port_error(string text);
@@ -126,10 +142,11 @@ package tb_sram_pkg;
       check_port(rp);
       decode(addr, port_row, col);
       phys = physical_row(port_row) * mux + col;
-      suppliers(port_row, rp, col_of_bit, row_supplier);
+      suppliers(port_row, col, rp, col_of_bit, row_supplier);
       for (int b = 0; b < int'(width); b++) begin
         if (col_of_bit[b] >= 0) col_cells[col_of_bit[b]][phys] = data[b];
-        else if (row_supplier >= 0) row_cells[row_supplier][col][b] = data[b];
+        else if (row_supplier >= 0)
+          row_cells[row_supplier/segments][spare_position(row_supplier, col)][b] = data[b];
         else main_cells[phys][b] = data[b];
       end
     endfunction
@@ -144,8 +161,9 @@ package tb_sram_pkg;
       decode(addr, port_row, col);
       prow = physical_row(port_row);
       phys = prow * mux + col;
-      suppliers(port_row, rp, col_of_bit, row_supplier);
-      data = row_supplier >= 0 ? row_cells[row_supplier][col] : main_cells[phys];
+      suppliers(port_row, col, rp, col_of_bit, row_supplier);
+      if (row_supplier >= 0) data = row_cells[row_supplier/segments][spare_position(row_supplier, col)];
+      else data = main_cells[phys];
       for (int j = 0; j < int'(spare_cols); j++)
         if (rp.rc_en[j] && rp.rc_bit[j] < width && col_of_bit[rp.rc_bit[j]] == j)
           data[rp.rc_bit[j]] = col_cells[j][phys];

@@ -9,7 +9,8 @@ module tj_mem_model
     parameter int ROW_KEY = 0,
     parameter int LATENCY = 1,
     parameter int SPARE_ROWS = 0,
-    parameter int SPARE_COLS = 0
+    parameter int SPARE_COLS = 0,
+    parameter int ROW_SEG_BITS = 0
 ) (
     input  logic                                      clk,
     input  int                                        number,  // cluster * 32 + index
@@ -19,7 +20,7 @@ module tj_mem_model
     input  logic [WIDTH-1:0]                          wdata,
     output logic [WIDTH-1:0]                          rdata,
     input  logic [MAX_SPARE_ROWS-1:0]                 rr_en,
-    input  logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0]      rr_addr,
+    input  logic [MAX_SPARE_ROWS-1:0][ROW_W-1:0]      rr_addr,  // element lines
     input  logic [MAX_SPARE_COLS-1:0]                 rc_en,
     input  logic [MAX_SPARE_COLS-1:0][BIT_W-1:0]      rc_bit,
     // context for the port monitor
@@ -44,6 +45,7 @@ module tj_mem_model
     e.spare_cols = 2'(SPARE_COLS);
     e.col_high = COL_HIGH;
     e.row_key = 11'(ROW_KEY);
+    e.row_seg_bits = 2'(ROW_SEG_BITS);
     sram = new(number, e);
     srams[number] = sram;
   endfunction
