@@ -243,7 +243,9 @@ class tb_test;
     return $urandom_range(1) ? STUCK1 : STUCK0;
   endfunction
 
-  // One random fault scenario on one memory, drawn from the current random state.
+  // One random fault scenario on one memory, drawn from the current random state. Row segment
+  // faults are drawn only for types with row segments, so other types see the draws they always
+  // had.
   function void random_faults(int num);
     tj_fault_map map = env.fault_map(num);
     type_entry_t e = env.entry_of(num);
@@ -266,13 +268,15 @@ class tb_test;
       if ($urandom_range(1)) void'(map.add_cell(any_kind(), $urandom_range(rows - 1), $urandom_range(mux - 1),
                                                  $urandom_range(width - 1)));
     end else if (pick < 75) begin
-      map.add_cluster(e, any_kind(), $urandom_range(rows - 1), $urandom_range(mux * width - 1), $urandom_range(1, 3),
-                      $urandom_range(1, 6));
+      if (e.row_seg_bits != 0 && $urandom_range(1)) random_row_segments(num);
+      else
+        map.add_cluster(e, any_kind(), $urandom_range(rows - 1), $urandom_range(mux * width - 1), $urandom_range(1, 3),
+                        $urandom_range(1, 6));
     end else if (pick < 87) begin
       // faults inside spares, plus fails that need them
       if (e.spare_rows != 0)
-        void'(map.add_spare_row_cell(any_kind(), $urandom_range(e.spare_rows - 1), $urandom_range(mux - 1),
-                                     $urandom_range(width - 1)));
+        void'(map.add_spare_row_cell(any_kind(), $urandom_range(e.spare_rows / row_segments_of(e) - 1),
+                                     $urandom_range(mux - 1), $urandom_range(width - 1)));
       if (e.spare_cols != 0)
         void'(map.add_spare_col_cell(any_kind(), $urandom_range(e.spare_cols - 1), $urandom_range(rows - 1),
                                      $urandom_range(mux - 1)));
@@ -288,9 +292,32 @@ class tb_test;
       end
       if (e.spare_rows != 0) begin
         int port_row = (r ^ int'(e.row_key)) & (rows - 1);
-        map.add_spare_row(e, STUCK1, $urandom_range(e.spare_rows - 1), 1, port_row);
+        int element = $urandom_range(e.spare_rows - 1);
+        if (e.row_seg_bits == 0) map.add_spare_row(e, STUCK1, element, 1, port_row);
+        else if ($urandom_range(1))
+          map.add_spare_row(e, STUCK1, element, 1, word_line_of(e, port_row, $urandom_range(mux - 1)));
+        else map.add_remapped_element(e, STUCK1, element, $urandom_range(width - 1));
         repeat (3) void'(map.add_cell(STUCK0, r, $urandom_range(mux - 1), $urandom_range(width - 1)));
       end
+    end
+  endfunction
+
+  // One to three defects along part of a physical row, each a run of column positions that may
+  // cross into the next row segment, on every bit or on a few adjacent bits.
+  function void random_row_segments(int num);
+    tj_fault_map map = env.fault_map(num);
+    type_entry_t e = env.entry_of(num);
+    int positions = slot_positions_of(e);
+    int row = $urandom_range(row_count(e) - 1);
+
+    repeat ($urandom_range(1, 3)) begin
+      int first_col = $urandom_range(mux_count(e) - 1);
+      int cols = $urandom_range(1, positions);
+      if ($urandom_range(1)) map.add_row_segment(e, any_kind(), row, first_col, cols);
+      else
+        map.add_row_segment(e, any_kind(), row, first_col, cols, $urandom_range(int'(e.width) - 1),
+                            $urandom_range(1, 3));
+      if ($urandom_range(2) == 0) row = $urandom_range(row_count(e) - 1);
     end
   endfunction
 
