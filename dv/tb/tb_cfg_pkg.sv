@@ -14,7 +14,7 @@ package tb_cfg_pkg;
 `endif
 
   function automatic type_entry_t entry(int addr_bits, int width, int col_bits, int latency, int rows,
-                                        int cols, bit col_high, int key, int weight);
+                                        int cols, bit col_high, int key, int weight, int row_seg_bits = 0);
     type_entry_t e;
     e = '0;
     e.addr_bits = 4'(addr_bits);
@@ -26,6 +26,7 @@ package tb_cfg_pkg;
     e.col_high = col_high;
     e.row_key = 11'(key);
     e.weight = 8'(weight);
+    e.row_seg_bits = 2'(row_seg_bits);
     return e;
   endfunction
 
@@ -75,6 +76,29 @@ package tb_cfg_pkg;
     t[3] = entry(8, 16, 2, 2, 0, 0, 0, 'h00, 1);  // no spares
     t[4] = entry(8, 24, 2, 3, 4, 0, 1, 'h3f, 2);
     t[5] = entry(8, 33, 2, 1, 3, 2, 0, 'h05, 3);
+    return t;
+  endfunction
+`elsif TB_CONFIG_SEG
+  // Every cluster mixes types with row segments and type 5, which has none.
+  localparam string CONFIG = "seg";
+  localparam bit IS_MIX = 0;
+  localparam tj_dv_pkg::tj_mix_e MIX = tj_dv_pkg::MIX_A;
+  localparam int N_CLUSTERS = 2;
+  localparam int N_MEMS = 4;
+  function automatic logic [127:0] layout(int cluster);
+    case (cluster)
+      0: return 128'h2150;
+      default: return 128'h0543;
+    endcase
+  endfunction
+  function automatic type_entry_t [TYPES-1:0] type_reset();
+    type_entry_t [TYPES-1:0] t = '0;
+    t[0] = entry(8, 16, 3, 1, 4, 2, 0, 'h00, 10, 1);  // two physical spare rows
+    t[1] = entry(9, 24, 4, 2, 4, 1, 0, 'h0b, 12, 2);  // one physical spare row
+    t[2] = entry(9, 32, 3, 3, 4, 2, 1, 'h15, 15, 1);
+    t[3] = entry(8, 8, 4, 1, 4, 2, 1, 'h06, 8, 2);
+    t[4] = entry(8, 40, 3, 2, 2, 0, 0, 'h1a, 12, 1);
+    t[5] = entry(8, 16, 2, 2, 2, 1, 0, 'h05, 10);
     return t;
   endfunction
 `elsif TB_CONFIG_WIDE
