@@ -50,6 +50,12 @@ Unit and model tests
        the header pulses, after the second read-out and in the count read-out. The first two
        passes must end with error, ERR_LINK and commit_lost while the pass is valid and committed
        everywhere, the third must be refused with commit_lost, and the next PROGRAM clears the bit.
+   * - tb_mem
+     - The behavioral SRAM at one, two and four row segments, with the column bits low and high:
+       which element and which position of its physical spare row supply a word, the highest
+       element on a line, spare columns over elements, the line range of the repair port, a defect
+       along part of a physical row and an element that fails only away from its own slot, all
+       worked out by hand. A random run then compares it with the model's memory store.
    * - tb_solver
      - About thirty hand-worked fail maps and a random cross-check against brute-force enumeration.
        With row segments it checks line formation with both column placements and about twenty
@@ -809,6 +815,14 @@ one_cluster on cluster 31, random_chips, power_parallel at one budget and regs_a
 tests that run nowhere else. time_bound runs March C- on every memory and holds CYCLES between the
 model's lower bound and 115% of it, and array_all runs a fault-free array pass in which every
 memory must read PASS.
+
+The row segment bench (seg_full, every option) has two clusters of four memories. Its six types
+cover two row segments at mux 8 with two physical spare rows, four at mux 16 with one, both with
+the column bits high and a row key, two elements on one spare row, and a type without row segments
+in each cluster. ``seg_full.list`` runs one_cluster on each cluster, random_chips, regs_access,
+power_parallel, array_all, wafer_sort and boot_accept on it. On types with row segments the chip
+generator adds defects along part of a physical row and elements that fail only away from their
+own slot, and types without row segments draw exactly the faults they drew before.
 
 Rules that other checks rest on
 -------------------------------
