@@ -148,7 +148,7 @@ package tb_link_pkg;
       4: width = 30;  // DN_SECTIONS
       5: begin  // DN_LAUNCH
         beats = 2;
-        width = 71;
+        width = 73;
       end
       6, 7, 11: width = 0;  // DN_ABORT, DN_CLEAR, DN_RELEASE
       8: width = 8;  // DN_MARK
