@@ -307,7 +307,8 @@ module tb_top;
           .COL_BITS(int'(ENTRY.col_bits)),
           .LATENCY(int'(ENTRY.latency)),
           .SPARE_ROWS(int'(ENTRY.spare_rows)),
-          .SPARE_COLS(int'(ENTRY.spare_cols))
+          .SPARE_COLS(int'(ENTRY.spare_cols)),
+          .ROW_SEG_BITS(int'(ENTRY.row_seg_bits))
       ) collar (
           .clk(clk),
           .rst_n(cluster_rst_n[c]),
@@ -343,7 +344,8 @@ module tb_top;
           .ROW_KEY(int'(ENTRY.row_key)),
           .LATENCY(int'(ENTRY.latency)),
           .SPARE_ROWS(int'(ENTRY.spare_rows)),
-          .SPARE_COLS(int'(ENTRY.spare_cols))
+          .SPARE_COLS(int'(ENTRY.spare_cols)),
+          .ROW_SEG_BITS(int'(ENTRY.row_seg_bits))
       ) mem (
           .clk(clk),
           .number(NUMBER),
