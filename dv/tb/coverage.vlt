@@ -6,7 +6,7 @@
 
 // Constant functions that size parameters. They run during elaboration only, so no simulation
 // can count them.
-coverage_off -file "*rtl/tj_bira.sv" -lines 313-334  // function automatic int string_count(); ... endfunction
+coverage_off -file "*rtl/tj_bira.sv" -lines 337-358  // function automatic int string_count(); ... endfunction
 coverage_off -file "*rtl/tj_bira_sub.sv" -lines 196-201  // function automatic logic [2**POS_W-1:0] decisions_of(logic [LENGTH-1:0] order); ... endfunction
 
 // Release 5.052 of the simulator never counts a return statement in a branch of a function, even
