@@ -40,6 +40,7 @@ package tb_tests_pkg;
 `include "tb_tests_launch_keys.svh"
 `include "tb_tests_launch_reset.svh"
 `include "tb_tests_abort_after_reset.svh"
+`include "tb_tests_segment.svh"
 
   // TEST SELECTION
   class tb_runner;
@@ -86,6 +87,8 @@ package tb_tests_pkg;
       test = create_launch_reset_test(name);
       if (test != null) return test;
       test = create_abort_after_reset_test(name);
+      if (test != null) return test;
+      test = create_segment_test(name);
       if (test != null) return test;
       case (name)
         "one_cluster": begin
