@@ -150,6 +150,7 @@ module tb_cover_hub
   logic [6:0] ev_chain_cmd;
   logic ev_chain_refused, ev_chain_marker_missing, ev_chain_marker_found;
   logic [4:0][2:0] ev_launch_spares;
+  logic [3:0] ev_launch_segments;  // by row_seg_bits of the launched type
   logic ev_launch_diag, ev_launch_spare_only, ev_launch_verify_only, ev_launch_waited, ev_power_full;
   logic ev_link_lost, ev_link_lost_running, ev_sync_retry, ev_hub_reset_run, ev_hub_reset_boot;
   logic ev_link_timeout, ev_link_timeout_running;
@@ -187,6 +188,7 @@ module tb_cover_hub
     ev_chain_cmd <= '0;
     {ev_chain_refused, ev_chain_marker_missing, ev_chain_marker_found} <= '0;
     ev_launch_spares <= '0;
+    ev_launch_segments <= '0;
     {ev_launch_diag, ev_launch_spare_only, ev_launch_verify_only, ev_launch_waited, ev_power_full} <= '0;
     {ev_link_lost, ev_link_lost_running, ev_sync_retry, ev_hub_reset_run, ev_hub_reset_boot} <= '0;
     {ev_link_timeout, ev_link_timeout_running} <= '0;
@@ -336,6 +338,7 @@ module tb_cover_hub
             group_weight[c] <= weight;
             group_open[c] <= 1'b1;
             if (down[14:12] <= 3'd4 && down[16:15] <= 2'd2) ev_launch_spares[down[14:12]][down[16:15]] <= 1'b1;
+            ev_launch_segments[down[38:37]] <= 1'b1;
             if (17'(weight) > min_headroom[c]) ev_launch_waited <= 1'b1;
           end
         end
@@ -519,6 +522,8 @@ module tb_cover_hub
   cov_type_r3_c2: cover property (@(posedge clk) armed && ev_launch_spares[3][2]);
   cov_type_r4_c0: cover property (@(posedge clk) armed && ev_launch_spares[4][0]);
   cov_type_r4_c2: cover property (@(posedge clk) armed && ev_launch_spares[4][2]);
+  cov_type_seg2: cover property (@(posedge clk) armed && ev_launch_segments[1]);
+  cov_type_seg4: cover property (@(posedge clk) armed && ev_launch_segments[2]);
 
   // SCHEDULER AND POWER
   cov_launch_waited_power: cover property (@(posedge clk) armed && ev_launch_waited);
@@ -652,6 +657,8 @@ module tb_cover_cluster
   logic [ELEM_W-1:0]         elem_index;
   logic [28:0]               elem_low;
   logic                      elem_head;
+  logic                      launch_head;
+  logic [1:0]                group_seg_bits;  // row_seg_bits of the last DN_LAUNCH
   logic [ELEM_W-1:0]         array_first;
   logic [ELEM_W-1:0]         array_last;
   logic [3:0]                addr_bits;
@@ -672,10 +679,14 @@ module tb_cover_cluster
     ev_early_exit <= 1'b0;
     if (!rst_n) begin
       elem_head <= 1'b0;
+      launch_head <= 1'b0;
+      group_seg_bits <= '0;
       array_ops <= '0;
       stopped <= 1'b0;
     end else begin
       if (dn_valid_i[0]) elem_head <= 1'b0;
+      if (dn_valid_i[0]) launch_head <= 1'b0;
+      if (dn_valid_i[0] && !beat[LINK_W-1] && launch_head) group_seg_bits <= beat[38:37];
       if (first && op == DN_ELEM) begin
         elem_head <= 1'b1;
         elem_index <= beat[4:0];
@@ -687,6 +698,7 @@ module tb_cover_cluster
         array_last <= beat[19:15];
       end
       if (first && op == DN_LAUNCH) begin
+        launch_head <= 1'b1;
         addr_bits <= beat[32:29];
         diag_group <= beat[28];
         stopped <= 1'b0;
@@ -714,6 +726,8 @@ module tb_cover_cluster
   cov_mg_read: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_READ);
   cov_mg_write: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_WRITE);
   cov_mg_write_disable: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_WRITE && !cmd_o.mg_en);
+  cov_mg_write_element_seg2: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_WRITE && !cmd_o.mg_col && cmd_o.mg_en && group_seg_bits == 2'd1);
+  cov_mg_write_element_seg4: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_WRITE && !cmd_o.mg_col && cmd_o.mg_en && group_seg_bits == 2'd2);
   cov_mg_capture_all: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_CAPTURE_ALL);
   cov_mg_capture_new: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_CAPTURE_NEW);
   cov_mg_update: cover property (@(posedge clk) armed && cmd_o.mg_op == MG_UPDATE);

@@ -461,6 +461,47 @@ class test_seg_spare_test extends tb_segment_test;
   endtask
 endclass
 
+// ELEMENT FAULTY ONLY WHEN REMAPPED
+// The spare test drives every element in its own slot, so it passes them all. Verify then
+// blames the remapped element and retry moves its line to the next one. With two elements and
+// a second line found later in the march, losing the first leaves too few.
+class test_seg_remap extends tb_segment_test;
+  virtual task body();
+    int pair, short_rows;
+    int list[$];
+    int none[$];
+    type_entry_t e;
+    standard_setup();
+
+    pair = pick("S = 2 with four elements", 1, 4);
+    short_rows = pick("S = 2 with two elements", 1, 2, 2);
+    foreach (picked[k]) list.push_back(picked[k]);
+    if (list.size() == 0) return;
+
+    // element 0 takes line {10, 1} away from its slot
+    if (pair >= 0) begin
+      e = env.entry_of(pair);
+      env.fault_map(pair).add_remapped_element(e, STUCK1, 0, 5);
+      add_run(pair, STUCK1, 10, slot_width(e), 1);
+    end
+
+    // {10, 1} fails on R0 before {20, 0} fails on R1, so element 0 is remapped there too
+    if (short_rows >= 0) begin
+      e = env.entry_of(short_rows);
+      env.fault_map(short_rows).add_remapped_element(e, STUCK0, 0, int'(e.width) - 1);
+      add_run(short_rows, STUCK1, 10, slot_width(e) + 1, 1);
+      add_run(short_rows, STUCK0, 20, 2, 1);
+    end
+
+    flow_and_retest(list, "seg_remap");
+
+    expect_hand(pair, VERDICT_REPAIRED, 1, 4'b0010, 2'b00, 4'b0001, 2'b00);
+    expect_hand(short_rows, VERDICT_UNREPAIRABLE, 1, 4'b0000, 2'b00, 4'b0001, 2'b00);
+    expect_lines(pair, '{21});
+    expect_lines(short_rows, none);
+  endtask
+endclass
+
 // FUSE PASSES AND BOOT OF SEGMENTED MEMORIES
 // Two passes: wafer sort with two elements and a column on one memory, so fields follow a row
 // entry of more than rb + 1 bits, then final test with a new line on a repaired memory and a
@@ -554,6 +595,10 @@ function automatic tb_test create_segment_test(string name);
     end
     "seg_spare_test": begin
       test_seg_spare_test t = new();
+      return t;
+    end
+    "seg_remap": begin
+      test_seg_remap t = new();
       return t;
     end
     "seg_fuse_boot": begin
