@@ -294,6 +294,40 @@ Top-level tests
      - START refused while an APB chain is open, writes to left-out units (ERR_NOT_BUILT),
        refused log writes with no code, a fuse pass with no new spare (done, no error, no pulse),
        and PROGRAM refused while one link is down, then a checked run.
+   * - seg_regs
+     - small, small_full, seg_full
+     - TYPE_GEOM.row_seg_bits after reset, as the packed TYPE_RESET gives it, and on write and
+       read-back. Each legality rule (more row segments than a quarter of the mux, spare rows not
+       a multiple of the row segments, and the value 3) makes an enabled type invalid, so START
+       gets PSLVERR and ERR_CONFIG and no run starts. An invalid type that no enabled memory uses
+       refuses nothing, a release 1.0 word keeps its meaning in a checked run, and on the seg
+       bench a segmented entry written again repairs a defect with one element.
+   * - seg_flow
+     - seg_full
+     - A full run at two and four row segments, with column bits low and high, on defects along
+       part of one row, in two row segments of one row, across a segment boundary and beside bit
+       line faults. A type with two elements is left unrepairable and a type without row segments
+       runs beside them. Verdicts, masks and element lines are compared with the model, the
+       solver and values worked out by hand, the chains with the model, and every repaired memory
+       re-tests clean with VERIFY alone. Random maps with the row-segment class follow.
+   * - seg_spare_test
+     - seg_full
+     - A bad cell in a physical spare row marks exactly the element whose slot holds it, also
+       with a row key and column bits high, and the other elements of that spare row take lines
+       in the array pass.
+   * - seg_remap
+     - seg_full
+     - SR-1 of the design review. An element that fails only away from its own slot passes the
+       spare test, fails verify, is marked bad by the retry and its line moves to the next
+       element. With two elements and a second line found later in the march, the memory ends
+       UNREPAIRABLE after one retry.
+   * - seg_fuse_boot
+     - seg_full
+     - SR-2 of the design review. A wafer-sort pass with two elements and a column on one memory,
+       then a final-test pass with a new line on it and a defect inside a committed element of
+       another. Each image decodes to the model's records, lines worked out by hand among them,
+       and after each boot every repair register and chain equals the union of the passes.
+       Repaired memories re-test clean.
 
 Link, fuse, boot, TAP and log tests
 -----------------------------------
@@ -991,6 +1025,9 @@ never shows at the ports.
    * - ``cov_type_r<R>_c<C>``
      - DN_LAUNCH of a type with R spare rows and C spare columns, for the pairs of the CI
        configurations
+   * - ``cov_type_seg2``, ``cov_type_seg4``, ``cov_mg_write_element_seg2``, ``_seg4``
+     - DN_LAUNCH of a type with two and with four row segments, and MG_WRITE of an enabled spare
+       row element in such a group
    * - ``cov_rmode_*``
      - Test operation on cmd_o with a lane in the group, for each repair-port mode, and
        RMODE_OFF outside a group

@@ -556,6 +556,7 @@ class test_seg_fuse_boot extends tb_segment_test;
     check_registers(merged, "after the wafer sort boot", every_cluster);
 
     // final test
+    env.enable_only(list);
     add_run(pair, STUCK1, 14, slot_width(e), 1);
     void'(env.fault_map(quad).add_spare_row_cell(STUCK1, 0, 6, 1));
     run_and_check(CTRL_ALL);
@@ -564,7 +565,7 @@ class test_seg_fuse_boot extends tb_segment_test;
     expect_record(records, pair, 0, 2, 29);
     foreach (records[k])
       if (records[k].cluster * MAX_MEMS + records[k].mem == pair)
-        env.check(records[k].col || records[k].spare >= 2,
+        env.check(records[k].spare >= (records[k].col ? 1 : 2),
                   $sformatf("final test rewrites committed spare %0d of memory %s", records[k].spare,
                             tb_scoreboard::mem_name(pair)));
     fuse_and_reboot(list, "final test");
