@@ -207,6 +207,15 @@ class test_seg_regs extends tb_segment_test;
     return w;
   endfunction
 
+  // Legal ranges of the Memory types table.
+  static function bit legal(type_entry_t e);
+    int segments = 1 << int'(e.row_seg_bits);
+    if (!(e.addr_bits inside {[8 : 13]}) || !(e.width inside {[8 : 144]}) || !(e.col_bits inside {[2 : 4]})) return 0;
+    if (!(e.latency inside {[1 : 3]}) || e.spare_rows > 4 || e.spare_cols > 2 || e.row_seg_bits > 2) return 0;
+    if (e.row_seg_bits == 0) return 1;
+    return segments <= (1 << int'(e.col_bits)) / 4 && int'(e.spare_rows) % segments == 0;
+  endfunction
+
   // The entry with only the mux, the row segments and the spare rows changed, so every other
   // field stays legal.
   static function type_entry_t with_segments(type_entry_t e, int col_bits, int seg_bits, int spare_rows);
@@ -250,7 +259,7 @@ class test_seg_regs extends tb_segment_test;
     bit [31:0] word;
     type_entry_t kept = env.types[t];
     bit [31:0] written = release_word(broken) | (32'(broken.row_seg_bits) << 26);
-    env.check(!type_entry_valid(broken), $sformatf("test entry with %s is legal", why));
+    env.check(!legal(broken), $sformatf("test entry with %s is legal", why));
     enable_type(t);
     env.write_type(t, broken);
     env.apb.read(REG_TYPE_GEOM + 16'(8 * t), word);
