@@ -55,7 +55,7 @@ Checks bounded or outside CI
 - **Full-size configuration.** The 32 x 32 build with every option
   (fullsize_full) is not in CI. make boot-full runs boot_accept and
   boot_reset at 0, 2 and 4 link stages (``fullsize_full.boot.list``) and
-  is run on every release commit. On dad1437, whose RTL is this version's,
+  is run on every release commit. On dad1437, release 1.0's RTL,
   it built the bench in 538 s and passed all six tests in 1,212 s with four
   jobs, the longest test (boot_reset at no stages) taking 597 s. The
   pre-build step verilates tj_cluster once, at 32 memories and with its
@@ -106,7 +106,7 @@ Checks bounded or outside CI
   cluster fails the boot only after the second load.
 - **Sweep of abort offsets.** CI runs abort_estimate at every third offset.
   make sweep runs every offset at two seeds outside CI. On d857bcf, whose
-  RTL is this version's, it passed at every offset from +2 to +92 cycles
+  RTL is release 1.0's, it passed at every offset from +2 to +92 cycles
   both ways at seeds 504 and 514 (211 s).
 - **Longest pause.** The top-level bench simulates about 3,900 cycles per
   CPU second, during a pause as elsewhere, so one pause of 2^24 - 1 cycles
@@ -118,14 +118,14 @@ Checks bounded or outside CI
   run. Only it reaches the saturated estimate and the top bits of the
   pause counter.
 - **Acceptance runs.** make accept runs outside CI, 2,000 seeded chips in
-  each build. On d857bcf, whose RTL is this version's, every verdict of
+  each build. On d857bcf, release 1.0's RTL, every verdict of
   the 2,000 chips of the build without TAP, fuses and diagnosis agreed
   with the model and the solver, and in the fuse build every verdict
   agreed and 1,558 passes were programmed, decoded to the model's records
   and rebooted with every re-test passing (4,094 s with six jobs).
 - **Netlist checks.** make netlist-test and make netlist-x run outside CI,
   on tj_top and tj_cluster of the small configuration with every option.
-  Both passed on 393c149, whose RTL is this version's. Yosys turns the
+  Both passed on 393c149, release 1.0's RTL. Yosys turns the
   loader's type map lookups into constant ROMs of up to 2,048 x 4 bits, so
   ``syn/block/config.mk`` raises the flow's RAM size limit to 8,192 bits.
   What the checks leave out:
@@ -149,11 +149,33 @@ Checks bounded or outside CI
   analyzers in place: a run with four analyzer macros stopped in clock tree
   synthesis, where the hold repair could not place its buffers, and it has
   left make pnr. The README's layout table names the commit each block was
-  laid out on, and make pnr-same shows the others have the same generic
-  netlist on this version. make pnr as one command is a missed target (see
-  below). The full-size figures of tj_cluster, tj_top and
+  laid out on. On release 1.0 (20b543f) make pnr-same showed every block
+  to have the generic netlist of its row's commit. make pnr as one command
+  is a missed target (see below).
+
+  Row segments change the logic of 13 blocks, and none of them has been
+  laid out again: tj_collar, tj_bira, the sequencer, tj_cluster flat,
+  tj_cluster_link, tj_sched, tj_sched_scan, tj_sched_time, tj_hub_chain,
+  tj_hub_link, tj_fuse, tj_boot and tj_regs (make pnr-same against
+  20b543f). Most of them see the feature only as the wider type entry. The
+  other seven (tj_cluster_diag, tj_cluster_rx, tj_rchain, tj_link_pipe,
+  tj_diag, tj_tap and tj_sched_cmp) have the same logic as in release
+  1.0. The full-size figures of tj_cluster, tj_top and
   tj_sched come from make synth only, those of tj_cluster and tj_top on
   earlier RTL (see the README).
+- **Row segments outside CI.** The seg bench (two clusters of four
+  memories in six types, with two and four row segments, col_high set and
+  clear, and one type without row segments) runs its list in CI, and the
+  unit benches of the memory model, the model, the solver, the analyzer
+  and the loader run segmented cases. Nothing outside CI has run on this
+  version: make accept draws no segmented type (its lists are the small
+  benches), the full-size bench of make boot-full has no segmented type,
+  and make synth, make netlist-test, make netlist-x, make sweep and make
+  pause-max were not run. make synth-bira was run (+902 ps at 400 MHz, in
+  the README). The analyzer proof covers types with one and two row
+  segments, and four row segments only on a type without spare rows,
+  because the proved instance has at most two spare rows, which four row
+  segments cannot divide.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check
@@ -248,6 +270,15 @@ Weaknesses found by reasoning
 - **Cluster reset alone.** A cluster reset clears that cluster's repairs,
   and the hub only flags ERR_LINK. Software must reload the cluster's chain
   and release it.
+- **Fuse controller bench at other seeds.** unit_fuse_ctrl passes at the
+  seeds of its list, but at other seeds three of its cases fail, on release
+  1.0's RTL as on this version: marker (seeds 101, 202 and 303), refused
+  (303) and commit_lost (101 and 303). We have not settled the causes.
+  For commit_lost our reading is that the bench's command delay (2 to 12
+  cycles) can be shorter than its chain-bit delay (0 to 6), so a CLOSE
+  overtakes chain bits still in flight, which a real link, whose messages
+  share its pipe stages, cannot do. For marker the bench's expected count
+  assumes an aligned decode that an extra flop in the stream shifts.
 - **Real-power check after a hub reset alone.** After a hub reset alone,
   groups of the earlier run keep running until the new DN_SYNC aborts
   them, without a reservation in the new hub. The testbench's power check
