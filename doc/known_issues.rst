@@ -176,6 +176,12 @@ Checks bounded or outside CI
   segments, and four row segments only on a type without spare rows,
   because the proved instance has at most two spare rows, which four row
   segments cannot divide.
+- **CI time on two cores.** The limit is 90 minutes on two cores, and the
+  known issues keep 15 minutes of it to spare. This version has not been
+  timed on two cores. It adds the seg bench (a build, its coverage build
+  and 15 tests) and segmented cases to five unit benches. Its .ci/run took
+  44 min 37 s on four cores while a layout ran on the other four, and
+  release 1.0's took 71 min 36 s on two cores.
 - **Murphi model.** make model runs outside CI. Its liveness check shows a
   good state can always be reached, not that it will be, and stray beats
   are injected only in runs without resets, because with resets the check
