@@ -199,9 +199,16 @@ Targets missed
   kernel's out-of-memory kill when three detailed routes (tj_sched,
   tj_boot and tj_bira, 8.7, 7.7 and 6.9 GB) ran at once on the 24 GB
   machine, and it was stopped after 65 minutes with tj_boot and tj_bira
-  still routing. Run serially, the 20 layouts take several hours on eight
-  cores (tj_boot alone took 132 minutes). Two of the largest routes at
-  once would fit in memory, so make -j2 is the next attempt.
+  still routing. A third run, make -j2 pnr on release 1.0 (20b543f) with
+  two threads per block on four cores and the longest layouts first, had
+  passed top-wiring-min, top-wiring-full and 7 of the 20 blocks when it
+  was stopped after 178 minutes to free the machine: tj_boot (60 min),
+  tj_sched (66), tj_bira (51), tj_cluster flat (52), tj_collar (7), the
+  sequencer (29) and tj_cluster_link (55). Each gave the figures of its
+  README row exactly. Two detailed routes at once (tj_sched at up to 10.4
+  GB and tj_boot at 8.3 GB) fitted in memory. The 13 blocks left are the
+  smaller ones, but their time at this pace is not known, so make pnr as
+  one command does not yet fit a working session beside CI.
 
 Weaknesses found by reasoning
 -----------------------------
