@@ -195,7 +195,7 @@ in each direction.
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine (the link protocol is unchanged in this version) | `make model` (outside CI) |
 | Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of 9aed919) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of release 1.0: tj_sched and tj_hub_link laid out on fd1c42c and the other 18 on older commits, each of which `make pnr-same` shows to have it. Row segments change 13 of the blocks, which have not been laid out again, and make pnr as one command has not passed (see the known issues) | `make pnr-<block>`, `make pnr-same-<block>` |
-| CI time on eight cores | about 30 minutes | not measured on this version. 19 min 47 s for a clean clone of ba0b0ec, release 1.0's code and tests (468 passed, 0 failed, exit 0), empty HOME, cold compiler cache | `.ci/run` |
+| CI time on eight cores | about 30 minutes | 22 min 17 s for a clean clone of d7b50de (496 passed, 0 failed, exit 0; its code and tests are 9aed919's), empty HOME, cold compiler cache | `.ci/run` |
 | CI time on two cores | at most 90 minutes, with 15 minutes to spare | not measured on this version (see the known issues). 71 min 36 s for a clean clone of dad1437, release 1.0's code and tests, pinned to two cores with taskset, empty HOME, cold compiler cache | `.ci/run` |
 | CI of this version | every check passes | 496 passed and 0 failed for a clean clone of 9aed919, and the run exits 0: 44 min 37 s on four cores pinned with taskset while make pnr used the other four, empty HOME, cold compiler cache, build folder 4.8 GB at the end | `.ci/run` |
 
