@@ -208,7 +208,8 @@ Targets missed
   README row exactly. Two detailed routes at once (tj_sched at up to 10.4
   GB and tj_boot at 8.3 GB) fitted in memory. The 13 blocks left are the
   smaller ones, but their time at this pace is not known, so make pnr as
-  one command does not yet fit a working session beside CI.
+  one command has not been shown to finish within a working day beside
+  CI.
 
 Weaknesses found by reasoning
 -----------------------------
