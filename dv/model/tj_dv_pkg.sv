@@ -93,8 +93,13 @@ package tj_dv_pkg;
     return col_of(e, addr) >> (int'(e.col_bits) - int'(e.row_seg_bits));
   endfunction
 
+  // port row followed by the top row_seg_bits bits of the column
+  function automatic int word_line_of(type_entry_t e, int port_row, int col);
+    return (port_row << int'(e.row_seg_bits)) | (col >> (int'(e.col_bits) - int'(e.row_seg_bits)));
+  endfunction
+
   function automatic int line_of(type_entry_t e, int addr);
-    return (port_row_of(e, addr) << int'(e.row_seg_bits)) | segment_of(e, addr);
+    return word_line_of(e, port_row_of(e, addr), col_of(e, addr));
   endfunction
 
   function automatic int line_count(type_entry_t e);

@@ -10,34 +10,20 @@
 // spare row element of the same index.
 
 // ROW SEGMENTS
-function automatic int row_segments_of(type_entry_t e);
-  return 1 << int'(e.row_seg_bits);
-endfunction
-
-// column positions in one row segment
-function automatic int slot_positions_of(type_entry_t e);
-  return mux_count(e) >> int'(e.row_seg_bits);
-endfunction
-
-// port row followed by the top row_seg_bits bits of the column
-function automatic int word_line_of(type_entry_t e, int port_row, int col);
-  return (port_row << int'(e.row_seg_bits)) | (col >> (int'(e.col_bits) - int'(e.row_seg_bits)));
-endfunction
-
 // Position of physical spare row element / S that supplies column col when the element replaces
 // the line of col.
 function automatic int slot_position_of(type_entry_t e, int element, int col);
-  int positions = slot_positions_of(e);
-  return (element % row_segments_of(e)) * positions + col % positions;
+  int positions = seg_positions(e);
+  return (element % seg_count(e)) * positions + col % positions;
 endfunction
 
 // element that owns a position of a physical spare row
 function automatic int element_at(type_entry_t e, int spare_row, int position);
-  return spare_row * row_segments_of(e) + position / slot_positions_of(e);
+  return spare_row * seg_count(e) + position / seg_positions(e);
 endfunction
 
 function automatic bit remapped(type_entry_t e, int element, int line);
-  return line % row_segments_of(e) != element % row_segments_of(e);
+  return line % seg_count(e) != element % seg_count(e);
 endfunction
 
 function automatic longint cell_key(tj_cell_where_e where, int spare, int row, int col, int b);
@@ -222,11 +208,11 @@ class tj_fault_map;
   // Every cell of one spare row element, which is its slot of its physical spare row.
   function void add_spare_row(type_entry_t e, tj_fault_kind_e kind, int element, bit only_when_mapped = 0,
                               int mapped_to = 0, bit only_when_remapped = 0);
-    int positions = slot_positions_of(e);
+    int positions = seg_positions(e);
     int first = slot_position_of(e, element, 0);
     for (int c = first; c < first + positions; c++)
       for (int b = 0; b < int'(e.width); b++)
-        void'(add_spare_row_cell(kind, element / row_segments_of(e), c, b, only_when_mapped, mapped_to,
+        void'(add_spare_row_cell(kind, element / seg_count(e), c, b, only_when_mapped, mapped_to,
                                  only_when_remapped));
   endfunction
 
@@ -234,8 +220,8 @@ class tj_fault_map;
   // of another row segment, as a faulty remapped column select would be.
   function void add_remapped_element(type_entry_t e, tj_fault_kind_e kind, int element, int b);
     int first = slot_position_of(e, element, 0);
-    for (int c = first; c < first + slot_positions_of(e); c++)
-      void'(add_spare_row_cell(kind, element / row_segments_of(e), c, b, 0, 0, 1));
+    for (int c = first; c < first + seg_positions(e); c++)
+      void'(add_spare_row_cell(kind, element / seg_count(e), c, b, 0, 0, 1));
   endfunction
 
   function void add_spare_col(type_entry_t e, tj_fault_kind_e kind, int spare, bit only_when_mapped = 0,
@@ -273,7 +259,7 @@ class tj_fault_map;
     for (int i = int'(e.spare_rows) - 1; i >= 0 && row_spare < 0; i--)
       if (port.rr_en[i] && int'(port.rr_addr[i]) == line) row_spare = i;
     if (row_spare >= 0)
-      location(e, SPARE_ROW, row_spare / row_segments_of(e), 0, slot_position_of(e, row_spare, col), port, mask, value);
+      location(e, SPARE_ROW, row_spare / seg_count(e), 0, slot_position_of(e, row_spare, col), port, mask, value);
     else location(e, MAIN, 0, phys_row, col, port, mask, value);
 
     for (int j = 0; j < int'(e.spare_cols); j++) begin
@@ -360,7 +346,7 @@ class tj_mem_store;
         keep[col_spare[j]] = 1'b1;
       end
     if (row_spare >= 0) begin
-      spare_row = row_spare / row_segments_of(entry);
+      spare_row = row_spare / seg_count(entry);
       position = slot_position_of(entry, row_spare, col);
       row_cells[spare_row][position] = (row_cells[spare_row][position] & keep) | (data & ~keep);
     end else begin
@@ -378,7 +364,7 @@ class tj_mem_store;
     bit [DATA_W-1:0] data, mask, value;
 
     suppliers(port_row, col, port, row_spare, col_spare);
-    if (row_spare >= 0) data = row_cells[row_spare/row_segments_of(entry)][slot_position_of(entry, row_spare, col)];
+    if (row_spare >= 0) data = row_cells[row_spare/seg_count(entry)][slot_position_of(entry, row_spare, col)];
     else data = main_cells[index];
     foreach (col_spare[j]) if (col_spare[j] >= 0) data[col_spare[j]] = col_cells[j][index];
     if (faults != null) begin

@@ -275,7 +275,7 @@ class tb_test;
     end else if (pick < 87) begin
       // faults inside spares, plus fails that need them
       if (e.spare_rows != 0)
-        void'(map.add_spare_row_cell(any_kind(), $urandom_range(e.spare_rows / row_segments_of(e) - 1),
+        void'(map.add_spare_row_cell(any_kind(), $urandom_range(e.spare_rows / seg_count(e) - 1),
                                      $urandom_range(mux - 1), $urandom_range(width - 1)));
       if (e.spare_cols != 0)
         void'(map.add_spare_col_cell(any_kind(), $urandom_range(e.spare_cols - 1), $urandom_range(rows - 1),
@@ -307,7 +307,7 @@ class tb_test;
   function void random_row_segments(int num);
     tj_fault_map map = env.fault_map(num);
     type_entry_t e = env.entry_of(num);
-    int positions = slot_positions_of(e);
+    int positions = seg_positions(e);
     int row = $urandom_range(row_count(e) - 1);
 
     repeat ($urandom_range(1, 3)) begin

@@ -179,7 +179,7 @@ module tb_mem;
     tb_sram_pkg::tb_sram sram = make_sram(e);
     tj_mem_store store = new(e, sram.faults);
     int words = 1 << int'(e.addr_bits);
-    int lines = row_count(e) * row_segments_of(e);
+    int lines = row_count(e) * seg_count(e);
     int mismatches = 0;
 
     foreach (sram.main_cells[k]) sram.main_cells[k] = '0;
@@ -189,7 +189,7 @@ module tb_mem;
                                                            $urandom_range(mux_count(e) - 1), $urandom_range(e.width - 1)));
     for (int n = 0; n < 8; n++) begin
       int element = $urandom_range(e.spare_rows - 1);
-      void'(sram.faults.add_spare_row_cell(STUCK0, element / row_segments_of(e), $urandom_range(mux_count(e) - 1),
+      void'(sram.faults.add_spare_row_cell(STUCK0, element / seg_count(e), $urandom_range(mux_count(e) - 1),
                                            $urandom_range(e.width - 1), n % 2, $urandom_range(lines - 1)));
     end
     sram.faults.add_remapped_element(e, STUCK1, $urandom_range(e.spare_rows - 1), $urandom_range(e.width - 1));
@@ -201,7 +201,7 @@ module tb_mem;
       for (int i = 0; i < int'(e.spare_rows); i++) begin
         port.rr_en[i] = $urandom_range(1);
         port.rr_addr[i] = ROW_W'($urandom_range(lines - 1));
-        if ($urandom_range(1)) port.rr_addr[i] = ROW_W'(word_line_of(e, port_row_of(e, addr), col_of(e, addr)));
+        if ($urandom_range(1)) port.rr_addr[i] = ROW_W'(line_of(e, addr));
       end
       for (int j = 0; j < int'(e.spare_cols); j++) begin
         port.rc_en[j] = $urandom_range(1);
@@ -215,7 +215,7 @@ module tb_mem;
       end
     end
     check(mismatches == 0, $sformatf("memory model and store agree on %0d operations (S = %0d, %0d mismatches)", ops,
-                                     row_segments_of(e), mismatches));
+                                     seg_count(e), mismatches));
     check(sram.port_errors == 0, "no port errors on legal ports");
   endtask
 
