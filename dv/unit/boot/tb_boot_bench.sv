@@ -832,7 +832,7 @@ module tb_boot_bench
 
   // Random types with row segments, random links and records
   function automatic void setup_segmented();
-    layout.segmented_types();
+    layout.random_types(1);
     random_links();
     fuse_latency = $urandom_range(4, 7);
     fuse_stall_pct = $urandom_range(0, 1) ? 0 : $urandom_range(5, 40);
@@ -843,7 +843,7 @@ module tb_boot_bench
   // Budget image on 66-bit segments of every row segment count
   function automatic void setup_budget_segmented();
     budget_defaults();
-    layout.widest_segmented_types();
+    layout.widest_types(1);
     plan_budget_passes();
   endfunction
 

@@ -94,14 +94,19 @@ package tb_boot_pkg;
       return offset;
     endfunction
 
-    function void random_types();
+    // Random legal types. With segmented, S = 1, 2 or 4 row segments, S at
+    // most M/4 and the spare rows a multiple of S. Without it the draws are
+    // those of types without row segments.
+    function void random_types(bit segmented = 0);
       foreach (types[t]) begin
         type_entry_t e = '0;
         e.addr_bits = 4'($urandom_range(8, 13));
         e.col_bits = 3'($urandom_range(2, 4));
+        if (segmented) e.row_seg_bits = 2'($urandom_range(0, int'(e.col_bits) - 2));
         e.width = 8'($urandom_range(8, 144));
         e.latency = 2'($urandom_range(1, 3));
-        e.spare_rows = 3'($urandom_range(0, 4));
+        if (segmented) e.spare_rows = 3'($urandom_range(0, 4 >> e.row_seg_bits) << e.row_seg_bits);
+        else e.spare_rows = 3'($urandom_range(0, 4));
         e.spare_cols = 2'($urandom_range(0, 2));
         if ($urandom_range(0, 3) == 0) begin
           e.spare_rows = 3'd4;
@@ -112,50 +117,13 @@ package tb_boot_pkg;
       end
     endfunction
 
-    function void widest_types();
+    // 66-bit segments. With segmented, S = 1, 2 and 4 in turn, every line 11 bits.
+    function void widest_types(bit segmented = 0);
       foreach (types[t]) begin
         type_entry_t e = '0;
+        e.row_seg_bits = segmented ? 2'(t % 3) : 2'd0;
         e.addr_bits = 4'd13;
-        e.col_bits = 3'd2;
-        e.width = 8'd144;
-        e.latency = 2'd1;
-        e.spare_rows = 3'd4;
-        e.spare_cols = 2'd2;
-        e.weight = 8'd1;
-        types[t] = e;
-      end
-    endfunction
-
-    // Random legal types with S = 1, 2 or 4 row segments: S at most M/4 and
-    // the spare rows a multiple of S.
-    function void segmented_types();
-      foreach (types[t]) begin
-        type_entry_t e = '0;
-        int most;
-        e.addr_bits = 4'($urandom_range(8, 13));
-        e.col_bits = 3'($urandom_range(2, 4));
-        most = int'(e.col_bits) - 2;
-        e.row_seg_bits = 2'($urandom_range(0, most));
-        e.width = 8'($urandom_range(8, 144));
-        e.latency = 2'($urandom_range(1, 3));
-        e.spare_rows = 3'($urandom_range(0, 4 >> e.row_seg_bits) << e.row_seg_bits);
-        e.spare_cols = 2'($urandom_range(0, 2));
-        if ($urandom_range(0, 3) == 0) begin
-          e.spare_rows = 3'd4;
-          e.spare_cols = 2'd2;
-        end
-        e.weight = 8'($urandom_range(1, 20));
-        types[t] = e;
-      end
-    endfunction
-
-    // 66-bit segments with S = 1, 2 and 4 in turn, every line 11 bits.
-    function void widest_segmented_types();
-      foreach (types[t]) begin
-        type_entry_t e = '0;
-        e.row_seg_bits = 2'(t % 3);
-        e.addr_bits = 4'd13;
-        e.col_bits = 3'(2 + t % 3);
+        e.col_bits = segmented ? 3'(2 + t % 3) : 3'd2;
         e.width = 8'd144;
         e.latency = 2'd1;
         e.spare_rows = 3'd4;
