@@ -75,10 +75,10 @@ Parameters
      - Range
      - Meaning
    * - N_CLUSTERS
-     - 1 to 32
+     - 1 to 32, default 2
      - Number of clusters
    * - N_MEMS
-     - 1 to 32
+     - 1 to 32, default 4
      - Memories in every cluster
    * - TYPE_MAP
      - 4 bits per memory
@@ -90,6 +90,20 @@ Parameters
    * - HAS_TAP, HAS_FUSE, HAS_DIAG
      - 0 or 1, default 1
      - Build options
+
+By default tj_top has the three memory types below (fields as in `Memory
+types`_). The default TYPE_MAP gives memories 0 and 1 of cluster 0 type 0,
+memories 2 and 3 of cluster 0 type 2, and every memory of cluster 1 type 1.
+Every other position of TYPE_MAP holds type 0. Entries 3 to 15 of the default
+TYPE_RESET are zero, so their TYPE_GEOM and TYPE_AUX read zero after reset.
+
+==== ========= ===== ======== ======= ========== ========== ======== ============ ======= ======
+Type addr_bits width col_bits latency spare_rows spare_cols col_high row_seg_bits row_key weight
+==== ========= ===== ======== ======= ========== ========== ======== ============ ======= ======
+0    8         32    2        1       2          1          0        0            0x000   10
+1    10        16    3        2       4          2          0        0            0x015   8
+2    9         72    2        3       1          0          1        0            0x005   12
+==== ========= ===== ======== ======= ========== ========== ======== ============ ======= ======
 
 Ports
 ~~~~~
