@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Boot loads of tj_top in Icarus, from unknown initial values, with the marker checked on every link."""
+"""tj_top in Icarus from unknown initial values: boot loads with the marker checked on every link, and the
+reset contents of the type table."""
 
 import argparse
 import os
@@ -16,7 +17,11 @@ import run  # noqa: E402
 # elaborates tj_top through slang, which keeps the language's four-state rules, and writes a
 # generic netlist that keeps every unknown value.
 PARAMS = ["N_CLUSTERS=2", "N_MEMS=4", "HAS_TAP=1", "HAS_FUSE=1", "HAS_DIAG=1"]
-IMAGES = ["blank", "passes"]
+TESTS = {
+    "boot_blank": ["+image=blank"],
+    "boot_passes": ["+image=passes"],
+    "reset_types": ["+image=blank", "+test=reset_types"],
+}
 BENCH = ["dv/model/fakeram7_256x32.sv", "dv/fourstate/tb_link_responder.sv", "dv/fourstate/tb_fourstate.sv"]
 
 
@@ -47,13 +52,13 @@ def main():
         return 1
 
     failed = 0
-    for image in IMAGES:
-        log = folder / f"boot_{image}.log"
-        code, secs = run.run(["vvp", "-n", str(sim), f"+image={image}"], log, run.TEST_TIMEOUT)
+    for name, plusargs in TESTS.items():
+        log = folder / f"{name}.log"
+        code, secs = run.run(["vvp", "-n", str(sim), *plusargs], log, run.TEST_TIMEOUT)
         text = log.read_text(errors="replace")
         passed = code == 0 and re.search(r"^TEST PASSED", text, re.M) and not re.search(r"^(TEST FAILED|ERROR)", text, re.M)
         failed += not passed
-        print(f"{'PASS' if passed else 'FAIL'} fourstate/boot_{image} ({secs:.0f} s) "
+        print(f"{'PASS' if passed else 'FAIL'} fourstate/{name} ({secs:.0f} s) "
               f"{'' if passed else os.path.relpath(log, ROOT)}".rstrip(), flush=True)
     return 1 if failed else 0
 

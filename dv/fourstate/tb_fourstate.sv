@@ -12,38 +12,79 @@ module tb_fourstate;
   localparam int LCH_OPEN_PACED = 6;
   localparam logic [15:0] BOOT_STATUS = 16'h0414;
   localparam logic [15:0] BOOT_CHAIN_ERR = 16'h0418;
+  localparam logic [15:0] TYPE_GEOM = 16'h0100;  // entry t at 8t above
+  localparam logic [15:0] TYPE_AUX = 16'h0104;
+  localparam int N_TYPES = 16;
 
   // DEFAULT TYPES
-  // The type table and TYPE_MAP that tj_top has by default: types 0, 0, 2, 2 in cluster 0 and
-  // type 1 in every memory of cluster 1.
+  typedef struct packed {
+    logic [3:0]  addr_bits;
+    logic [7:0]  width;
+    logic [2:0]  col_bits;
+    logic [1:0]  latency;
+    logic [2:0]  spare_rows;
+    logic [1:0]  spare_cols;
+    logic        col_high;
+    logic [1:0]  row_seg_bits;
+    logic [10:0] row_key;
+    logic [7:0]  weight;
+  } mem_type_t;
+
+  // Icarus takes no unpacked array parameter, so the table is a function.
+  function automatic mem_type_t default_type(input int kind);
+    case (kind)
+      0: return '{4'd8, 8'd32, 3'd2, 2'd1, 3'd2, 2'd1, 1'b0, 2'd0, 11'h000, 8'd10};
+      1: return '{4'd10, 8'd16, 3'd3, 2'd2, 3'd4, 2'd2, 1'b0, 2'd0, 11'h015, 8'd8};
+      2: return '{4'd9, 8'd72, 3'd2, 2'd3, 3'd1, 2'd0, 1'b1, 2'd0, 11'h005, 8'd12};
+      default: return '0;
+    endcase
+  endfunction
+
+  // default TYPE_MAP
   function automatic int type_of(input int cluster, input int mem);
     if (cluster == 1) return 1;
     return mem < 2 ? 0 : 2;
   endfunction
 
-  // rb = addr_bits - col_bits
   function automatic int row_bits(input int kind);
-    case (kind)
-      0: return 8 - 2;
-      1: return 10 - 3;
-      default: return 9 - 2;
-    endcase
+    mem_type_t entry;
+    entry = default_type(kind);
+    return int'(entry.addr_bits) - int'(entry.col_bits);
   endfunction
 
   function automatic int spare_rows(input int kind);
-    case (kind)
-      0: return 2;
-      1: return 4;
-      default: return 1;
-    endcase
+    mem_type_t entry;
+    entry = default_type(kind);
+    return int'(entry.spare_rows);
   endfunction
 
   function automatic int spare_cols(input int kind);
-    case (kind)
-      0: return 1;
-      1: return 2;
-      default: return 0;
-    endcase
+    mem_type_t entry;
+    entry = default_type(kind);
+    return int'(entry.spare_cols);
+  endfunction
+
+  // REGISTER WORDS
+  function automatic logic [31:0] geom_word(input mem_type_t entry);
+    logic [31:0] word;
+    word = '0;
+    word[3:0] = entry.addr_bits;
+    word[11:4] = entry.width;
+    word[14:12] = entry.col_bits;
+    word[17:16] = entry.latency;
+    word[22:20] = entry.spare_rows;
+    word[25:24] = entry.spare_cols;
+    word[27:26] = entry.row_seg_bits;
+    word[28] = entry.col_high;
+    return word;
+  endfunction
+
+  function automatic logic [31:0] aux_word(input mem_type_t entry);
+    logic [31:0] word;
+    word = '0;
+    word[10:0] = entry.row_key;
+    word[23:16] = entry.weight;
+    return word;
   endfunction
 
   // CHAIN LAYOUT
@@ -114,6 +155,21 @@ module tb_fourstate;
     if (pslverr !== 1'b0) error($sformatf("APB read of 0x%h got pslverr %b", address, pslverr));
     psel <= 1'b0;
     penable <= 1'b0;
+  endtask
+
+  // TYPE TABLE CHECK
+  task automatic check_types(input string when);
+    logic [31:0] seen;
+    logic [31:0] wanted;
+    for (int t = 0; t < N_TYPES; t++) begin
+      apb_read(TYPE_GEOM + 16'(8 * t), seen);
+      wanted = geom_word(default_type(t));
+      if (seen !== wanted) error($sformatf("%s: type %0d TYPE_GEOM 0x%h, expected 0x%h", when, t, seen, wanted));
+      apb_read(TYPE_AUX + 16'(8 * t), seen);
+      wanted = aux_word(default_type(t));
+      if (seen !== wanted) error($sformatf("%s: type %0d TYPE_AUX 0x%h, expected 0x%h", when, t, seen, wanted));
+    end
+    $display("type table read %s, %0d entries", when, N_TYPES);
   endtask
 
   // FUSE ARRAY
@@ -399,11 +455,14 @@ module tb_fourstate;
   // TEST
   initial begin
     string image;
+    string test;
     logic [31:0] status;
     logic [31:0] chain_errors;
     longint released_at;
 
     if (!$value$plusargs("image=%s", image)) image = "blank";
+    if (!$value$plusargs("test=%s", test)) test = "boot";
+    if (test != "boot" && test != "reset_types") error($sformatf("unknown test %s", test));
     for (int c = 0; c < N_CLUSTERS; c++) begin
       load_open[c] = 0;
       loads_checked[c] = 0;
@@ -413,7 +472,18 @@ module tb_fourstate;
 
     // The TAP reset is asynchronous, so it needs an edge of its own.
     #1 trst_n = 1'b0;
-    repeat (8) @(posedge clk);
+    repeat (7) @(posedge clk);
+
+    // Start the reads one edge early, so the first setup phase falls in the first cycle after the
+    // release.
+    if (test == "reset_types")
+      fork
+        begin
+          check_types("during boot");
+          if (repair_done !== 1'b0) error("type reads during boot ended after repair_done");
+        end
+      join_none
+    @(posedge clk);
     rst_n <= 1'b1;
     trst_n <= 1'b1;
     @(posedge clk);
@@ -430,6 +500,8 @@ module tb_fourstate;
     else if (released_at > BOOT_LIMIT) error($sformatf("repair_done after %0d cycles", released_at));
     $display("repair_done %0d cycles after reset release, %0d fuse reads", released_at, fuse_reads);
     repeat (20) @(posedge clk);
+    wait fork;
+    if (test == "reset_types") check_types("after boot");
 
     // registers
     apb_read(BOOT_STATUS, status);
