@@ -93,7 +93,8 @@ elab-collar:
 test:
 	$(PYTHON) dv/run.py --build $(BUILD) --jobs $(JOBS) --tests
 
-# boot loads of a generic tj_top netlist in Icarus from unknown initial values, also run by test
+# boot loads and the reset type table of a generic tj_top netlist in Icarus from unknown initial
+# values, also run by test
 test-4state:
 	$(PYTHON) dv/fourstate/run.py --build $(BUILD)
 

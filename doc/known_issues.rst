@@ -381,14 +381,15 @@ Weaknesses found by reasoning
   the port's send order. tj_hub_link_chk asserts the wait in every
   simulation, but no test drives that case.
 
-- **Four-state boot check.** make test-4state (part of make test) runs two
+- **Four-state boot check.** make test-4state (part of make test) runs three
   boot loads of tj_top, at two clusters of four memories with every option
-  on, in Icarus from unknown initial values. Icarus 13 cannot read our RTL
-  (named assignment patterns in tj_pkg, interface ports, inside), so the
-  test runs a generic netlist that Yosys writes after reading the RTL
-  through slang, which keeps the language's four-state rules for selects.
-  A construct that slang and another four-state simulator read differently
-  would not show. Only the boot is checked this way.
+  on, in Icarus from unknown initial values, and reads the reset type table
+  in one of them. Icarus 13 cannot read our RTL (named assignment patterns
+  in tj_pkg, interface ports, inside), so the test runs a generic netlist
+  that Yosys writes after reading the RTL through slang, which keeps the
+  language's four-state rules for selects. A construct that slang and
+  another four-state simulator read differently would not show. Only the
+  boot and the reset type table are checked this way.
 
 Test failures
 -------------

@@ -733,18 +733,24 @@ and DN_RELEASE).
      - small_full
      - The chain_length faults at boot from a chip reset and after a hub reset alone, with
        records or old contents that put the marker in place.
-   * - fourstate boot_blank, boot_passes
+   * - fourstate boot_blank, boot_passes, reset_types
      - make test-4state (default build, 2 x 4, Icarus)
-     - A power-on load in a four-state simulator, from unknown initial values. Icarus does not
-       take the RTL, so Yosys reads tj_top through slang and writes a generic netlist that keeps
-       unknown values. Each cluster is a link responder with a chain model behind two link stages,
-       and the fuse array drives X outside the cycle of its read data. At the hub's pins the first
-       16 shifts of every load must carry 0xC3A5 LSB first, with no X or Z, and every later shift a
-       known bit. boot_blank reads a blank array. boot_passes reads two passes from the bench's own
-       encoder, the second overriding a spare of the first, and each data bit must equal the
-       records. Every UPDATE must pass, every cluster must get DN_RELEASE, repair_done must rise
-       within 6,000 cycles, and BOOT_STATUS and BOOT_CHAIN_ERR must show a clean boot. It is run
-       by ``make test-4state`` and counted as one result of ``make test``.
+     - A power-on load in a four-state simulator, from unknown initial values. Icarus does not take
+       the RTL, so Yosys reads tj_top through slang and writes a generic netlist that keeps unknown
+       values. tj_top keeps its default TYPE_MAP and TYPE_RESET, and the bench takes the chain
+       layout from its own copy of the default type table of the specification. Each cluster is a
+       link responder with a chain model behind two link stages, and the fuse array drives X
+       outside the cycle of its read data. At the hub's pins the first 16 shifts of every load must
+       carry 0xC3A5 LSB first, with no X or Z, and every later shift a known bit. boot_blank reads
+       a blank array. boot_passes reads two passes from the bench's own encoder, the second
+       overriding a spare of the first, and each data bit must equal the records. Every UPDATE must
+       pass, every cluster must get DN_RELEASE, repair_done must rise within 6,000 cycles, and
+       BOOT_STATUS and BOOT_CHAIN_ERR must show a clean boot. reset_types runs the blank boot and
+       reads TYPE_GEOM and TYPE_AUX of all 16 entries over APB twice, first from the first cycle
+       after reset while the boot is busy and again after repair_done. Every word must equal, bit
+       for bit, that table packed by the specification's TYPE_GEOM and TYPE_AUX layout, with
+       entries 3 to 15 zero. The three tests are run by ``make test-4state`` and counted as one
+       result of ``make test``.
    * - enable_pause, boot_enable_pause
      - small, small_full (boot_enable_pause in small_full only)
      - chain_en_i of one collar held at 0 or 1 through plain loads that pause. Over APB the

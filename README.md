@@ -94,7 +94,7 @@ the interface specification (`doc/interface.rst`).
 | `dv/tb/` | Top-level testbench, memory model and tests |
 | `dv/unit/` | Unit testbenches |
 | `dv/tests/cases/` | Test lists and the known-failure list |
-| `dv/fourstate/` | Four-state boot testbench, its link responder and driver |
+| `dv/fourstate/` | Four-state boot and type table testbench, its link responder and driver |
 | `dv/netlist/` | Netlist checks: the parameter printer, the Icarus reset testbench and their driver |
 | `dv/mutants/` | Mutant draw, run and proof scripts |
 | `doc/` | Interface specification, design review, test plan, formal proofs, mutants, known issues |
@@ -112,7 +112,7 @@ and netlist targets need the OpenROAD flow scripts in `$FLOW_HOME`.
 make lint     # Verilator -Wall and slang on both builds, the cluster, the collar and the link pipe
 make elab     # Yosys: no latch, loop, undriven or multiply driven net
 make test     # every unit and top-level test, on both builds, and make test-4state
-make test-4state # boot loads of a generic tj_top netlist in Icarus from X, marker checked on every link
+make test-4state # boot loads and reset type table of a generic tj_top netlist in Icarus from X
 make coverage # the tests built with coverage; lines and branches of rtl/ and the cover points
 make formal   # SymbiYosys proofs of dv/formal/ (doc/formal.rst)
 make mutants  # the mutant table, each row against its test
