@@ -93,9 +93,10 @@ Parameters
 
 By default tj_top has the three memory types below (fields as in `Memory
 types`_). The default TYPE_MAP gives memories 0 and 1 of cluster 0 type 0,
-memories 2 and 3 of cluster 0 type 2, and every memory of cluster 1 type 1.
-Every other position of TYPE_MAP holds type 0. Entries 3 to 15 of the default
-TYPE_RESET are zero, so their TYPE_GEOM and TYPE_AUX read zero after reset.
+memories 2 and 3 of cluster 0 type 2, and memories 0 to 3 of cluster 1
+type 1. Every other position of TYPE_MAP holds type 0. Entries 3 to 15 of the
+default TYPE_RESET are zero, so their TYPE_GEOM and TYPE_AUX read zero after
+reset.
 
 ==== ========= ===== ======== ======= ========== ========== ======== ============ ======= ======
 Type addr_bits width col_bits latency spare_rows spare_cols col_high row_seg_bits row_key weight
