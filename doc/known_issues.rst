@@ -391,6 +391,14 @@ Weaknesses found by reasoning
   another four-state simulator read differently would not show. Only the
   boot and the reset type table are checked this way.
 
+- **Default parameters.** Only the four-state bench builds tj_top with its
+  default TYPE_MAP and TYPE_RESET, and only at the default size of two
+  clusters of four memories. Its boot loads check the chain lengths the
+  defaults give, and reset_types reads all 16 type table entries. No bench
+  runs a test program on the default types, and a position of the default
+  TYPE_MAP outside the two clusters of four memories has no memory, so a
+  change there shows at no output of the default build.
+
 Test failures
 -------------
 
