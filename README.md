@@ -174,17 +174,17 @@ in each direction.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| March fill, 10N march on 8,192 x 144 mux 16 | at least 99.9% of cycles | 100% (81,920 operations in 81,920 cycles) | `make test` (march_fill, in the `.ci/run` of 9aed919) |
-| Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,341 against 5,120 cycles) | `make test` (test_time, in the `.ci/run` of 9aed919) |
-| Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,500 against 16,384 cycles) | `make test` (test_time, in the `.ci/run` of 9aed919) |
-| Test time, MIX_C | at most 115% of the model's bound | 105.7% (72,320 against 68,438 cycles) | `make test` (test_time, in the `.ci/run` of 9aed919) |
+| March fill, 10N march on 8,192 x 144 mux 16 | at least 99.9% of cycles | 100% (81,920 operations in 81,920 cycles) | `make test` (march_fill, in the `.ci/run` of 6b9a540) |
+| Test time, MIX_A | at most 115% of the model's bound | 104.3% (5,341 against 5,120 cycles) | `make test` (test_time, in the `.ci/run` of 6b9a540) |
+| Test time, MIX_B | at most 115% of the model's bound | 112.9% (18,500 against 16,384 cycles) | `make test` (test_time, in the `.ci/run` of 6b9a540) |
+| Test time, MIX_C | at most 115% of the model's bound | 105.7% (72,320 against 68,438 cycles) | `make test` (test_time, in the `.ci/run` of 6b9a540) |
 | Boot to repair-done, 1,024 memories, 150 records in four passes, fuse answer in four cycles | at most 6,000 cycles at 0, 2 and 4 link stages | loader's unit budget cases with 2,112-bit chains: 2,554 to 5,550, 2,562 to 5,558 and 2,570 to 5,566 cycles at 0, 2 and 4 stages, and 2,784 to 5,794 at four stages with the array read every six cycles as behind the fuse controller; top level with 879-bit chains and types that differ between clusters: 3,272, 3,258 and 3,320 cycles at 0, 2 and 4 stages, on dad1437, release 1.0's RTL (not repeated) | `make test` (unit_boot budget cases), `make boot-full` (boot_accept) |
 | Reset during the boot, then reboot, 1,024 memories | every repair register equals the model's merge | equal after each of five resets, a hub reset alone and a cluster reset alone at 0, 2 and 4 stages, every reboot within 3,316 cycles, on dad1437, release 1.0's RTL (not repeated) | `make boot-full` (boot_reset) |
 | Boot staging | at most 4 kbit | 3,973 bits of fuse data and records at 32 clusters | count from the RTL |
 | Verdicts of 2,000 seeded chips (26,000 memories) | every memory agrees with the model and the solver | build without TAP, fuses and diagnosis: all 2,000 chips, 0 disagreements; fuse build: all 2,000 chips, 0 disagreements, 1,558 fuse passes programmed, decoded and rebooted with every check passing, on d857bcf, release 1.0's RTL (not repeated) | `make accept` |
-| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,712 of 4,728), 98.2% of branches (1,985 of 2,022) | `make coverage` (in the `.ci/run` of 9aed919) |
-| Test plan cover points | every point hit | 156 of 156 | `make coverage` (in the `.ci/run` of 9aed919) |
-| Formal proofs | every property proved | all 19 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of 9aed919) |
+| Line and branch coverage of rtl/, each line and branch counted once | at least 90% each | 99.7% of lines (4,712 of 4,728), 98.2% of branches (1,985 of 2,022) | `make coverage` (in the `.ci/run` of 6b9a540) |
+| Test plan cover points | every point hit | 156 of 156 | `make coverage` (in the `.ci/run` of 6b9a540) |
+| Formal proofs | every property proved | all 19 tasks pass, some of them bounded (see the known issues) | `make formal` (in the `.ci/run` of 6b9a540) |
 | tj_bira setup slack at 400 MHz | no negative slack | +902 ps, hold +95 ps | `make synth-bira` |
 | tj_collar, 8,192 x 144, latency 3, 4 + 2 spares | no negative slack | 2,471 cells, +1,447 ps, hold +100 ps, on dac671d, whose collar is release 1.0's (not repeated) | `make synth-collar` |
 | tj_cluster at 32 memories | no negative slack | 159,453 cells, +1,288 ps, hold +75 ps, on 00aeb65, whose cluster RTL is release 1.0's except for a package function the cluster does not use (not repeated) | `make synth-cluster` |
@@ -193,11 +193,11 @@ in each direction.
 | Synthesized tj_top and tj_cluster, small configuration with every option, one top-level test | passes | one_cluster_s4 passes, 108,819 cycles, the same cycles, port sections (133), operations (231,068) and APB transfers (4,174) as on the RTL, on 393c149, release 1.0's RTL (not repeated) | `make netlist-test` (outside CI) |
 | Same netlists reset from X in Icarus | every control output known | none X or off its reset value in 8 reset cycles, none X in the 1,000 cycles after, on 393c149, release 1.0's RTL (not repeated) | `make netlist-x` (outside CI) |
 | Link protocol model (one hub port, one cluster, resets, stray beats, answer time-out) | no error | no error in 3,197,110 states, 96 s on two threads on a loaded machine (the link protocol is unchanged in this version) | `make model` (outside CI) |
-| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of 9aed919) |
+| Mutant table (33 one-line faults) | every row killed, or proved equivalent by eqy, at most two waived | 32 killed and M03 proved by eqy, none waived | `make mutants` (in the `.ci/run` of 6b9a540) |
 | Layout of each block, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met by the 20 blocks routed (Layout below), tj_cluster among them flat with stand-ins for its analyzers and tj_sched whole, every one with the logic of release 1.0: tj_sched and tj_hub_link laid out on fd1c42c and the other 18 on older commits, each of which `make pnr-same` shows to have it. Row segments change 13 of the blocks, which have not been laid out again, and make pnr as one command has not passed (see the known issues) | `make pnr-<block>`, `make pnr-same-<block>` |
-| CI time on eight cores | about 30 minutes | 22 min 17 s for a clean clone of d7b50de (496 passed, 0 failed, exit 0; its code and tests are 9aed919's), empty HOME, cold compiler cache | `.ci/run` |
+| CI time on eight cores | about 30 minutes | 29 min 43 s for a clean clone of 6b9a540 (496 passed, 0 failed, exit 0), empty HOME, cold compiler cache, the missing apt packages installed in the run | `.ci/run` |
 | CI time on two cores | at most 90 minutes, with 15 minutes to spare | not measured on this version (see the known issues). 71 min 36 s for a clean clone of dad1437, release 1.0's code and tests, pinned to two cores with taskset, empty HOME, cold compiler cache | `.ci/run` |
-| CI of this version | every check passes | 496 passed and 0 failed for a clean clone of 9aed919, and the run exits 0: 44 min 37 s on four cores pinned with taskset while make pnr used the other four, empty HOME, cold compiler cache, build folder 4.8 GB at the end | `.ci/run` |
+| CI of this version | every check passes | 496 passed and 0 failed for a clean clone of 6b9a540, and the run exits 0: 29 min 43 s on eight cores, empty HOME, cold compiler cache, build folder 4.8 GB at the end | `.ci/run` |
 
 ### Layout
 
